@@ -1,0 +1,37 @@
+# iron-vector build targets. Each fails on any finding.
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+BUILD  ?= build
+
+SIM_LIST   := rtl/iron_vector_sim.f
+SYNTH_LIST := rtl/iron_vector.f
+SV_FILES   := $(shell git ls-files 'rtl/*.sv' 'rtl/sva/*.sv' 'tests/*.sv' 2>/dev/null)
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_LIST) --top-module iron_vector
+
+# slang: every warning is an error; no suppressions.
+lint-slang:
+	slang -Werror -f $(SIM_LIST) --top iron_vector
+
+lint-format:
+	@fail=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "format: $$f"; fail=1; }; \
+	done; test $$fail -eq 0 && echo "verible format check: $(words $(SV_FILES)) files clean"
+
+test:
+	mkdir -p $(BUILD)
+	$(PYTHON) -m pytest -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml tests
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(PYTHON) flow/elab_check.py $(SYNTH_LIST) $(BUILD)/elab
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,209 @@
+===============
+Unit interfaces
+===============
+
+Every unit is one module in one file, ``rtl/<module>.sv``; types are from
+``iv_pkg`` (``rtl/iv_pkg.sv``). Port names follow source_destination_meaning
+with an ``_i``/``_o`` direction suffix. ``clk_i`` and ``rst_ni`` (synchronised
+active-low reset) are on every sequential unit and omitted below. Handshakes
+are valid/grant or valid/ready: a transfer happens in a cycle where both are
+high, valid never waits for the other side, and a request's fields stay
+stable while it waits.
+
+Parameters passed down from the top: ``CHANNELS``, ``NREG``, ``SLICE``,
+``FIFO_DEPTH``, ``SCRUB_INTERVAL`` (``int unsigned``). Package constants:
+``WqDepth = 8``, ``FixDepth = 4``.
+
+Wrappers and primitives
+=======================
+
+iv_reset_sync
+  ``input rst_ni`` (asynchronous), ``output rst_sync_no``: two flops,
+  asserted asynchronously, released on the second clock edge.
+
+iv_tmr_reg #(WIDTH, logic [WIDTH-1:0] RESET_VALUE = '0)
+  ``input en_i``, ``input [WIDTH-1:0] d_i``, ``output [WIDTH-1:0] q_o``
+  (voted), ``output mismatch_o`` (combinational: some copy differs from the
+  vote). Three ``(* keep *)`` copies, asynchronous reset to RESET_VALUE, every
+  copy loads ``en_i ? d_i : q_o`` each cycle.
+
+iv_secded_enc
+  ``input [63:0] data_i``, ``output [71:0] codeword_o``. Combinational.
+
+iv_secded_dec
+  ``input [71:0] codeword_i``, ``output [63:0] data_o`` (corrected),
+  ``output [71:0] codeword_o`` (corrected), ``output [7:0] syndrome_o``,
+  ``output corrected_o``, ``output uncorrectable_o``. Combinational.
+
+iv_sram_wrap #(NREG)
+  ``input cs_i``, ``input we_i``, ``input [12:0] addr_i``,
+  ``input [71:0] wdata_i``, ``output [71:0] rdata_o`` (macro output, valid
+  the cycle after a read). Instantiates RM_IHPSG13_1P_<NREG>x64_c2_bm_bist
+  (data) and the matching check-bit macro (512x8_c3, 256x8_c3, 1024x8_c2);
+  bit masks all ones, BIST disabled, A_DLY = 1.
+
+Pool subsystem
+==============
+
+iv_port_arb
+  ``input init_done_i``,
+  ``input [NumSrc-1:0] src_arb_valid_i``, ``input pool_req_t src_arb_req_i [NumSrc]``
+  (index by ``src_e``), ``output [NumSrc-1:0] arb_src_grant_o`` (one-hot or
+  zero), ``output pool_grant_t arb_pool_grant_o``. Combinational fixed
+  priority in ``src_e`` order; before ``init_done_i`` only SRC_INIT.
+
+iv_pool #(NREG)
+  ``input pool_grant_t arb_pool_grant_i``, ``output pool_rsp_t pool_rsp_o``
+  (registered; a read granted in t is visible in t+3, ``stale`` set when a
+  write to the same address was granted in t+1 or t+2).
+
+iv_fix_queue
+  ``input pool_rsp_t pool_fix_rsp_i``, ``input pool_grant_t arb_fix_grant_i``
+  (the cycle's granted access, to drop entries on matching writes),
+  ``output fix_arb_valid_o``, ``output pool_req_t fix_arb_req_o``; the
+  queue recognises its own grant as ``arb_fix_grant_i.valid && src ==
+  SRC_FIX``.
+  ``output fix_fe_writeback_o`` (pulse per write-back granted),
+  ``output fix_fe_drop_o`` (pulse when a correctable read is dropped because
+  the queue is full). Enqueue: ``valid && corrected && !uncorrectable &&
+  !stale`` and no write to the address granted in the same cycle.
+
+iv_scrubber #(NREG, SCRUB_INTERVAL)
+  ``input fe_scrub_enable_i``, ``input init_done_i``,
+  ``output scrub_arb_valid_o``, ``output pool_req_t scrub_arb_req_o`` (read),
+  ``input arb_scrub_grant_i``, ``input pool_rsp_t pool_scrub_rsp_i``,
+  ``output [12:0] scrub_fe_addr_o``, ``output [31:0] scrub_fe_sweeps_o``,
+  ``output [31:0] scrub_fe_uncorr_count_o``, ``output [12:0]
+  scrub_fe_last_addr_o``, ``output [7:0] scrub_fe_last_syndrome_o``,
+  ``output scrub_due_o`` (a read has fallen due and is not yet granted).
+
+iv_zeroize #(NREG)
+  ``output zero_arb_valid_o``, ``output pool_req_t zero_arb_req_o`` (write of
+  the all-zero codeword), ``input arb_zero_grant_i``, ``output init_done_o``.
+
+Control path
+============
+
+iv_cmd_fifo #(FIFO_DEPTH)
+  ``input fe_fifo_push_i``, ``input cmd_t fe_fifo_cmd_i``,
+  ``output fifo_fe_full_o``, ``output [3:0] fifo_fe_level_o``,
+  ``output fifo_sched_head_valid_o``, ``output cmd_t fifo_sched_head_o``
+  (decoded), ``output fifo_sched_head_ecc_err_o`` (uncorrectable in either
+  half), ``input sched_fifo_pop_i``, ``input sched_fifo_flush_i``,
+  ``output tmr_mismatch_o``. Payload as two codewords (bits 63:0 and
+  127:64); read and write pointers and count in ``iv_tmr_reg``. Push while
+  full and pop while empty are ignored (and asserted against).
+
+iv_group_checker #(CHANNELS, NREG)
+  Candidate: ``input sched_chk_valid_i``, ``input [2:0] sched_chk_chan_i``,
+  ``input cmd_t sched_chk_cmd_i``, ``input sched_chk_ecc_err_i``.
+  Active commands: ``input [CHANNELS-1:0] sched_chk_active_i``,
+  ``input cmd_ranges_t sched_chk_ranges_i [CHANNELS]``.
+  Verdict (combinational, same cycle): ``output chk_verdict_e
+  chk_sched_verdict_o``, ``output err_e chk_sched_err_o``,
+  ``output cmd_info_t chk_sched_info_o``, ``output cmd_ranges_t
+  chk_sched_ranges_o``.
+  Windows (TMR registers): ``input fe_chk_win_we_i``, ``input [2:0]
+  fe_chk_win_chan_i``, ``input fe_chk_win_sel_i`` (0 read, 1 write window),
+  ``input [12:0] fe_chk_win_base_i``, ``input [12:0] fe_chk_win_limit_i``,
+  ``input [CHANNELS-1:0] fe_chk_lock_set_i``, ``output [CHANNELS-1:0]
+  chk_fe_lock_o``, ``output [12:0] chk_fe_rd_base_o [CHANNELS]``,
+  ``chk_fe_rd_limit_o``, ``chk_fe_wr_base_o``, ``chk_fe_wr_limit_o`` (same
+  shape). The checker writes a window whatever the lock; the front end
+  refuses locked writes with ERR_O.
+  Pool window lock: ``input [12:0] fe_chk_query_addr_i``, ``output
+  chk_fe_query_hit_o`` (the register lies in a used range of any active
+  command). ``output tmr_mismatch_o``.
+
+iv_scheduler #(CHANNELS, NREG, SLICE)
+  FIFOs: ``input [CHANNELS-1:0] fifo_sched_head_valid_i``, ``input cmd_t
+  fifo_sched_head_i [CHANNELS]``, ``input [CHANNELS-1:0]
+  fifo_sched_head_ecc_err_i``, ``output [CHANNELS-1:0] sched_fifo_pop_o``,
+  ``output [CHANNELS-1:0] sched_fifo_flush_o``.
+  Checker: the candidate and active-range ports above, mirrored.
+  Sequencer: ``output sched_seq_ctx_valid_o``, ``output slice_ctx_t
+  sched_seq_ctx_o``, ``input seq_sched_ctx_ready_i``, ``input
+  seq_sched_rpt_valid_i``, ``input slice_rpt_t seq_sched_rpt_i``,
+  ``output [CHANNELS-1:0] sched_seq_abort_o`` (level while ABORTING).
+  Datapath: ``output cmd_info_t sched_dp_info_o [CHANNELS]`` (active
+  command of each channel), ``input dp_sched_abort_valid_i``, ``input [2:0]
+  dp_sched_abort_chan_i``.
+  Write queue: ``input wq_sched_retire_valid_i``, ``input [2:0]
+  wq_sched_retire_chan_i``, ``input wq_sched_retire_aborted_i``,
+  ``input wq_sched_write_valid_i``, ``input [2:0] wq_sched_write_chan_i``.
+  Front end: ``input [CHANNELS-1:0] fe_sched_resume_i``,
+  ``fe_sched_flush_i``, ``fe_sched_clear_flags_i`` (pulses),
+  ``output chan_status_t sched_fe_status_o [CHANNELS]``, ``output
+  [CHANNELS-1:0] sched_fe_done_o``, ``sched_fe_error_o``,
+  ``sched_fe_flag_o`` (one-cycle events, registered).
+  ``input init_done_i``, ``output tmr_mismatch_o``.
+
+Data path
+=========
+
+iv_access_seq #(SLICE)
+  ``input sched_seq_ctx_valid_i``, ``input slice_ctx_t sched_seq_ctx_i``,
+  ``output seq_sched_ctx_ready_o`` (the preload slot is free),
+  ``output seq_sched_rpt_valid_o``, ``output slice_rpt_t seq_sched_rpt_o``
+  (at most one a cycle, exactly one per context accepted),
+  ``input [7:0] sched_seq_abort_i``,
+  ``output seq_arb_valid_o``, ``output pool_req_t seq_arb_req_o`` (from
+  flops), ``input arb_seq_grant_i``, ``input wq_seq_credit_i`` (an entry
+  left the write queue), ``output seq_obs_valid_o``, ``output [2:0]
+  seq_obs_chan_o`` (channel of the current slice, for measurement).
+  Read order of step k: VS1 (vs1_head + k), then VS2 (vs2_head + k) unless
+  scalar form or vs1_head == vs2_head, then VD (the destination) only for
+  the last step of an element-wise command whose last register is partial.
+  DOT reads vs1/vs2 only; its steps are source registers. The step's last
+  read carries ``step_end``; ``dest`` is vd_head + k (DOT: vd_head).
+
+iv_lane_dp #(CHANNELS)
+  ``input pool_rsp_t pool_dp_rsp_i`` (uses ``src == SRC_CMD``),
+  ``input cmd_info_t sched_dp_info_i [CHANNELS]``,
+  ``output dp_wq_valid_o``, ``output wq_entry_t dp_wq_entry_o``,
+  ``output dp_sched_abort_valid_o``, ``output [2:0] dp_sched_abort_chan_o``,
+  ``output tmr_mismatch_o`` (per-channel accumulators are TMR).
+  One entry per step: element-wise steps write; DOT steps write only at the
+  last step; a poisoned step gives ``{write 0, last 1, aborted 1}`` and later
+  steps of that command ``{write 0, last 0}``.
+
+iv_write_queue
+  ``input dp_wq_valid_i``, ``input wq_entry_t dp_wq_entry_i``,
+  ``output wq_arb_valid_o``, ``output pool_req_t wq_arb_req_o`` (from flops),
+  ``input arb_wq_grant_i``, ``output wq_seq_credit_o`` (pulse per entry
+  leaving), ``output wq_sched_retire_valid_o``, ``output [2:0]
+  wq_sched_retire_chan_o``, ``output wq_sched_retire_aborted_o``,
+  ``output wq_sched_write_valid_o``, ``output [2:0] wq_sched_write_chan_o``.
+  In order, WqDepth entries; an entry without a write leaves without a port
+  access.
+
+Front end
+=========
+
+iv_frontend #(CHANNELS, NREG, SLICE, FIFO_DEPTH, SCRUB_INTERVAL)
+  Wishbone: ``wb_cyc_i``, ``wb_stb_i``, ``wb_we_i``, ``wb_adr_i[15:0]``,
+  ``wb_dat_i[63:0]``, ``wb_sel_i[7:0]``, ``wb_dat_o``, ``wb_ack_o``,
+  ``wb_err_o``, ``wb_stall_o``.
+  FIFOs: ``output [CHANNELS-1:0] fe_fifo_push_o``, ``output cmd_t
+  fe_fifo_cmd_o``, ``input [CHANNELS-1:0] fifo_fe_full_i``, ``input [3:0]
+  fifo_fe_level_i [CHANNELS]``.
+  Scheduler: ``fe_sched_resume_o``, ``fe_sched_flush_o``,
+  ``fe_sched_clear_flags_o`` (``[CHANNELS-1:0]`` pulses), ``sched_fe_status_i
+  [CHANNELS]``, ``sched_fe_done_i``, ``sched_fe_error_i``, ``sched_fe_flag_i``.
+  Checker: window and lock ports, query port (mirrors of the checker's).
+  Pool window: ``output fe_arb_valid_o``, ``output pool_req_t fe_arb_req_o``
+  (write data encoded into a codeword in the front end's flops), ``input
+  arb_fe_grant_i``, ``input pool_rsp_t pool_fe_rsp_i``.
+  Global page sources: ``output fe_scrub_enable_o``, the scrubber's status
+  outputs, ``input fix_fe_writeback_i``, ``input fix_fe_drop_i``,
+  ``input tmr_fe_mismatch_i`` (OR of every unit's mismatch), ``input
+  init_done_i``; ECC counters come from ``pool_fe_rsp_i``.
+  ``output [CHANNELS-1:0] irq_o``, ``output irq_fault_o``.
+
+Top
+===
+
+iron_vector #(CHANNELS = 8, NREG = 512, VLEN = 64, SLICE = 16, FIFO_DEPTH = 4,
+SCRUB_INTERVAL = 64)
+  ``clk_i``, ``rst_ni``, the Wishbone ports above, ``irq_o[CHANNELS-1:0]``,
+  ``irq_fault_o``. Instantiates ``iv_reset_sync`` and every unit.

@@ -1,0 +1,470 @@
+=========================================
+iron-vector: time-shared integer vector engine
+=========================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1. Overview
+===========
+
+iron-vector is a vector engine for a spacecraft payload processor. Eight
+instrument channels push 128-bit commands through their own page of a
+Wishbone B4 pipelined slave. All channels share one register pool of NREG
+64-bit registers, held in single-port SRAM macros with eight Hsiao check bits
+per word, and one SIMD lane datapath (four int16 or eight int8 lanes). A
+scheduler interleaves the channels in round-robin slices of SLICE destination
+registers, so one long command never locks out the others.
+
+Commands operate on register groups: a head register plus an element count,
+with no strip-mining loop (the idea of *Zoozve: A Strip-Mining-Free RISC-V
+Vector Extension with Arbitrary Register Grouping Compilation Support*,
+section "ISA Extensions and Methodology").
+
+::
+
+                 Wishbone B4 pipelined slave (64-bit data, 8-bit SEL)
+                                  |
+                       +----------v-----------+          irq_o[CHANNELS-1:0]
+                       |  iv_frontend         |------->  irq_fault_o
+                       |  pages, pool window  |
+                       +--+---------------+---+
+                  push    |               | window read/write
+             +------------v-----+         |
+             | iv_cmd_fifo  x8  |         |
+             | (SECDED payload) |         |
+             +--------+---------+         |
+                      | decoded heads     |
+      +---------------v--------+ +------+ |
+      | iv_scheduler (TMR)     |-| iv_  | |
+      | start arbiter, slices, | |group_| |
+      | saved progress, retire | |checker |
+      +-----------+------------+ +------+ |
+                  | slice context         |
+        +---------v---------+             |
+        | iv_access_seq     |             |
+        +---------+---------+             |
+                  | command reads         |
+   +--------------v-----------------------v--+     +--------------+
+   |          iv_port_arb (one per cycle)    |<----| iv_scrubber  |
+   +--+-----------------+--------------------+     | iv_zeroize   |
+      ^                 | grant                    | iv_fix_queue |
+      |        +--------v-----------------+        +--------------+
+      |        | iv_pool: iv_sram_wrap,   |
+      |        | capture flops, decode    |
+      |        +--------+-----------------+
+      |                 | corrected words, flags, tags
+      |        +--------v-----------------+
+      |        | iv_lane_dp  EX1 EX2 ENC  |
+      |        +--------+-----------------+
+      |                 | one entry per step
+      |        +--------v-----------------+
+      +--------| iv_write_queue           |
+               +--------------------------+
+
+Gather and scatter are specified here (formats, ranges, checks) so that the
+group checker and the address map are final; their address unit is not built
+yet and the group checker rejects both opcodes as ILLEGAL until it is (see the
+README's known-issues list).
+
+2. Parameters
+=============
+
+All are parameters of ``iron_vector``; an unsupported value stops elaboration
+with ``$error``.
+
+==============  =======  ==================  =========================================
+parameter       default  supported           meaning
+==============  =======  ==================  =========================================
+CHANNELS        8        1 to 8              command channels (pages, FIFOs, IRQs)
+NREG            512      256, 512, 1024      pool registers; picks the SRAM macros
+VLEN            64       64                  bits per register (the macro width)
+SLICE           16       1 to 64             steps per scheduling slice
+FIFO_DEPTH      4        2, 4, 8             commands queued per channel
+SCRUB_INTERVAL  64       16 to 65535         cycles between two scrub reads
+==============  =======  ==================  =========================================
+
+Fixed sizes (``iv_pkg``): register fields 13 bits, element count 24 bits,
+scalar 32 bits, tag 8 bits, dot accumulator 48 bits, write queue 8 entries,
+fix queue 4 entries.
+
+3. Clock, reset and initialisation
+==================================
+
+One clock ``clk_i`` (75 MHz, 13.33 ns) for the core and the bus. One
+active-low reset ``rst_ni``, asserted asynchronously and released through
+``iv_reset_sync`` (two flops, behind its own wrapper). All control state has
+the asynchronous reset; datapath registers that are qualified by a reset
+valid bit do not.
+
+After reset ``iv_zeroize`` writes the all-zero codeword (zero data, zero
+check bits, a valid Hsiao codeword) to every pool word, one per cycle, NREG
+cycles. Until it finishes the port arbiter grants nothing else: commands
+queue but do not start, pool window accesses stall, the scrubber does not
+count. ``INIT_STATUS.DONE`` reads 1 afterwards.
+
+4. Command format
+=================
+
+A command is written as CMD_LO (bits 63:0) then CMD_HI (bits 127:64); the
+write of CMD_HI pushes the 128 bits into the channel's FIFO.
+
+========  ============  =====================================================
+bits      field         meaning
+========  ============  =====================================================
+5:0       opcode        1 ADD, 2 SUB, 3 MUL, 4 AXPY, 5 DOT, 6 GATHER,
+                        7 SCATTER; every other value is illegal (0 included)
+6         ew            element width: 0 int8, 1 int16
+7         sf            scalar form: vs2 replaced by the scalar (ADD, SUB,
+                        MUL, DOT only)
+20:8      vd_head       destination head register
+33:21     vs1_head      first source head register
+46:34     vs2_head      second source (or index vector) head register
+55:47     reserved      must be zero
+63:56     tag           echoed in status and error detail
+87:64     count         element count (destination elements; DOT: source)
+95:88     reserved      must be zero
+127:96    scalar        scalar operand, source or destination length
+========  ============  =====================================================
+
+Elements and groups
+-------------------
+
+With L = VLEN / EW lanes per register (8 for int8, 4 for int16), element i of
+a group with head h lives in register h + i / L, lane i mod L, and lane j is
+bits [j*EW +: EW]. A group of n elements covers registers h to
+tail = h + ceil(n / L) - 1. (The requirements' tail = head + length x EW /
+VLEN names the register past a group of whole registers; a partial last
+register rounds up.) Indices are unsigned 16-bit for both widths.
+
+Operations
+----------
+
+Arithmetic is two's complement, modulo 2^EW, on signed elements. The scalar
+operand supplies its low EW bits (signed) where it stands for an element.
+
+=========  ===========================================================
+operation  result for element i < count
+=========  ===========================================================
+ADD        vd[i] = vs1[i] + vs2[i]   (sf: vs1[i] + s)
+SUB        vd[i] = vs1[i] - vs2[i]   (sf: vs1[i] - s)
+MUL        vd[i] = low EW bits of vs1[i] x vs2[i]   (sf: x s)
+AXPY       vd[i] = a x vs1[i] + vs2[i], a = s
+DOT        vd = sign-extend-64( sum vs1[i] x vs2[i] )  (sf: x s), summed
+           exactly in 48 bits
+GATHER     vd[i] = vs1[vs2[i]] if vs2[i] < s (source length), else 0
+           and flag GATHER_OOR
+SCATTER    vd[vs2[i]] = vs1[i] if vs2[i] < s (destination length), else
+           skipped and flag SCATTER_OOR; duplicates: last i wins
+=========  ===========================================================
+
+Elements of a partial last destination register past the count keep their
+old value. A DOT writes the whole destination register. The 48-bit
+accumulator cannot overflow: the largest product is 2^30 (-32768 x -32768)
+and the pool holds at most 1024 x 4 int16 elements, so the sum stays below
+2^42 in magnitude. A count of zero completes at once with no pool access.
+
+When vs1_head equals vs2_head (not scalar form) the two sources are the same
+group: the sequencer reads each register once and the datapath uses it as both
+operands. An element-wise command on R registers then needs 2R port slots and
+a DOT R.
+
+5. Start checks
+===============
+
+Operand ranges, per the architecture's table:
+
+=========  ==========================  ======================  =====================  ==================
+operation  vd                          vs1                     vs2                    scalar
+=========  ==========================  ======================  =====================  ==================
+ADD SUB    count, EW                   count, EW               count, EW (not sf)     sf operand
+MUL
+AXPY       count, EW                   count, EW               count, EW              multiplier a
+DOT        1 register                  count, EW               count, EW (not sf)     sf operand
+GATHER     count, EW                   s elements, EW          count x 16 bit         source length
+SCATTER    s elements, EW              count, EW               count x 16 bit         destination length
+=========  ==========================  ======================  =====================  ==================
+
+The group checker evaluates one candidate a cycle, rules in this order; the
+first that fails decides.
+
+1. CMD_ECC: the FIFO entry holds an uncorrectable error.
+2. ILLEGAL: opcode not listed, a reserved field non-zero, sf set on AXPY,
+   GATHER or SCATTER, or an opcode whose unit is not built.
+3. RANGE: a used range whose tail is at or past NREG, or whose head plus
+   length needs more than 13 bits (count large enough to wrap). A zero count
+   has no ranges and passes 3 to 5.
+4. WINDOW: vd outside the channel's write window, or a used source outside
+   its read window. Windows are inclusive [base, limit].
+5. OVERLAP: element-wise vd must have the same head as a source or not
+   overlap it at all; GATHER and SCATTER vd must overlap neither source. DOT
+   may overlap (its one write follows its last read).
+6. Hazard (wait, not an error): a used source overlaps the vd of another
+   channel's active command, or vd overlaps any used range of another
+   channel's active command.
+
+A command that starts is visible to the next cycle's check, so two
+conflicting commands never both start. A started command never waits on
+anything but the port: the engine cannot deadlock, and a waiting command
+starts once the conflicting one retires.
+
+6. Errors and status
+====================
+
+=================================================  ===================================================
+event                                              effect
+=================================================  ===================================================
+rejected command (rules 1 to 5)                    nothing written; retires at once with its code and
+                                                   tag; ERROR IRQ event; channel halts
+uncorrectable read in a command operand            no write of that command from the poisoned step on;
+                                                   error detail reports the destination registers
+                                                   written; UNCORRECTABLE; ERROR IRQ; channel halts
+gather index >= source length                      element written as zero; flag GATHER_OOR
+scatter index >= destination length                element skipped; flag SCATTER_OOR
+correctable error, any read                        corrected, written back by the fix queue, counted
+TMR disagreement                                   voted away, repaired next cycle, counted
+Wishbone: SEL not all ones, unmapped or            ERR_O, no side effect
+misaligned address, write to a read-only
+register, pool window write inside an active
+command's range, window write while locked,
+push to a full FIFO
+pool window read of an uncorrectable word          ERR_O, counted and logged
+=================================================  ===================================================
+
+A halted channel keeps its queued commands and starts none until software
+writes RESUME (start the next) or FLUSH (drop the queue, go idle) in CONTROL.
+
+7. Address map
+==============
+
+Byte addresses, every register 64 bits, accessed with SEL = 0xFF only.
+
+================  =====================  ============================================
+address           region                 contents
+================  =====================  ============================================
+0x0000 + 0x100 c  channel page c         c < CHANNELS
+0x0800            global page
+0x1000 + 8 r      pool window            register r < NREG
+================  =====================  ============================================
+
+Channel page
+------------
+
+======  ==============  ====  ===========================================================
+offset  register        type  fields
+======  ==============  ====  ===========================================================
+0x00    CMD_LO          RW    [63:0] command bits 63:0 (staging)
+0x08    CMD_HI          RW    [63:0] command bits 127:64; a write pushes {CMD_HI, CMD_LO}
+0x10    STATUS          RO    [2:0] STATE (0 idle, 1 waiting, 2 active, 3 aborting,
+                              4 halted); [7:4] ERR_CODE; [9:8] FLAGS (8 GATHER_OOR,
+                              9 SCATTER_OOR); [15:12] FIFO_LEVEL; [16] FIFO_FULL;
+                              [31:24] TAG of the active or last command; [44:32]
+                              PROGRESS (next step); [60:48] WRITTEN (registers written
+                              by the active command)
+0x18    ERR_DETAIL      RO    [3:0] code; [15:8] tag; [28:16] destination registers
+                              written (scatter: elements) by the failed command
+0x20    IRQ_STATUS      W1C   [0] DONE (retired without error); [1] ERROR (rejected or
+                              aborted); [2] FLAG (a sticky flag was set)
+0x28    IRQ_ENABLE      RW    same bits; reset value 0x2 (ERROR enabled)
+0x30    CONTROL         WO    [0] RESUME; [1] FLUSH; [2] CLEAR_FLAGS; reads 0
+0x38    RD_WINDOW       RW    [12:0] base; [44:32] limit; reset 0 and NREG-1
+0x40    WR_WINDOW       RW    as RD_WINDOW
+0x48    LOCK            RW    [0] LOCK: writing 1 sets it, only reset clears it
+0x50    RETIRED         RO    [31:0] commands retired (done or failed)
+======  ==============  ====  ===========================================================
+
+Writes to RD_WINDOW or WR_WINDOW while LOCK is set get ERR_O. Other offsets
+are unmapped. CONTROL is writable and reads 0 (it is not read-only).
+
+Global page
+-----------
+
+======  =================  ====  ======================================================
+offset  register           type  fields
+======  =================  ====  ======================================================
+0x00    ID                 RO    [31:0] 0x49564543 ("IVEC"); [63:32] version 0x00010000
+0x08    PARAMS             RO    [3:0] CHANNELS; [19:8] NREG; [31:24] VLEN; [39:32]
+                                 SLICE; [47:40] FIFO_DEPTH; [63:48] SCRUB_INTERVAL
+0x10    SCRUB_CTRL         RW    [0] ENABLE, reset 1
+0x18    SCRUB_STATUS       RO    [12:0] next scrub address; [63:32] sweeps completed
+0x20    SCRUB_ERR          RO    [31:0] uncorrectable words found by the scrubber;
+                                 [44:32] last address; [55:48] last syndrome
+0x28    ECC_CORR           RO    [31:0] corrected reads, any source
+0x30    ECC_UNCORR         RO    [31:0] uncorrectable reads, any source
+0x38    ECC_LAST           RO    [12:0] address; [23:16] syndrome; [26:24] source;
+                                 [28] uncorrectable; [31] valid
+0x40    FIX_STATUS         RO    [31:0] write-backs done; [63:32] entries dropped
+                                 because the fix queue was full
+0x48    TMR_MISMATCH       RO    [31:0] cycles with a voter disagreement
+0x50    FAULT_IRQ_STATUS   W1C   [0] UNCORR (an uncorrectable read, any source);
+                                 [1] TMR (a voter disagreement); [2] FIX_DROP
+0x58    FAULT_IRQ_ENABLE   RW    same bits; reset value 0x1
+0x60    INIT_STATUS        RO    [0] DONE (pool zeroized)
+======  =================  ====  ======================================================
+
+Counters saturate at all ones. Source codes in ECC_LAST: 0 init, 1 fix,
+2 scrub, 3 write queue, 4 bus, 5 command.
+
+``irq_o[c]`` is the OR of channel c's IRQ_STATUS & IRQ_ENABLE;
+``irq_fault_o`` the same for the fault bits.
+
+8. Wishbone timing
+==================
+
+64-bit data, 16-bit byte address ``wb_adr_i`` (bits 2:0 must be zero), 8-bit
+SEL. A request is accepted when CYC & STB & !STALL; each accepted request gets
+exactly one ACK or ERR, in order.
+
+::
+
+   cycle        n        n+1      n+2 ...  k        k+1
+   register     accept   ACK/ERR
+   pool window  accept   STALL=1  STALL=1  ACK/ERR  STALL=0
+
+Register accesses answer in the next cycle, one per cycle back to back. A pool
+window access holds STALL from the next cycle until its response, which comes
+three cycles after its port grant (grant, macro, capture, decode). CYC dropped
+while a window access is pending drops its response; the pool access itself
+completes. A push to CMD_HI writes the FIFO in the accept cycle; its ACK is the
+*push acknowledge* the latency targets count from.
+
+9. Micro-architecture
+=====================
+
+Pipeline
+--------
+
+::
+
+   SEQ -> PORT  -> MEM   -> RDC     -> DEC       -> EX1          -> EX2          -> ENC    -> WQ
+   req    grant    macro    capture    syndrome    operands,       axpy add,        merge,    queue,
+   flops  mux      access   flops      correct     SIMD multiply   dot tree + acc   encode    port
+
+Suffixes ``_mem``, ``_rdc``, ``_dec``, ``_ex1``, ``_ex2``, ``_enc`` name the
+stage a signal belongs to. A read granted in cycle t is captured at the end of
+t+1 and its corrected response (``pool_rsp_t``) is visible in t+3. The step
+completes in EX1 in the cycle its last read's response is visible; the write
+queue entry is visible three cycles later and asks for the port at once.
+
+The macro's clock-to-output is about 6.4 ns of the 13.33 ns period at the slow
+corner, so its output goes only into the capture flops. Address, write data
+and controls come from requester flops through the port multiplexer.
+
+Latency budget (design aim; the targets are fixed):
+
+======================================  ==========  ======
+segment                                 budget      design
+======================================  ==========  ======
+push acknowledge to first read grant    6           3
+last read grant to last write grant     8           6
+last write grant to STATUS, IRQ         2           1, 2
+======================================  ==========  ======
+
+Targets, all with the scrubber running: an element-wise command on R
+destination registers at most 3R+24 cycles from push acknowledge to its DONE
+IRQ, a dot product at most 2R+24; with eight channels saturated no channel
+waits more than 400 cycles between slices; every pool word scrubbed at least
+once per 40,000 cycles. An element-wise command with distinct sources has R
+<= NREG/2 = 256 (vd, vs1 and vs2 cannot all fit otherwise), so at most
+ceil((3R+9)/64) = 13 scrub slots fall inside it and the fixed overhead of
+about 9 cycles fits.
+
+Pool port
+---------
+
+One access per cycle. Fixed priority, highest first: init (zeroize), fix
+write-back, scrub read, write queue, bus window, command reads. The arbiter is
+work-conserving and combinational on flopped requests; the grant is the
+requester's flop enable. Bounds: a scrub read is granted within 8 cycles of
+falling due (only fix entries, at most 4, rank above it); a bus window access
+within 16 (above it at most 4 fix entries, one scrub and the write queue's 8
+entries, which no command read can refill while the bus waits).
+
+Reads are issued ahead of writes; the sequencer holds one credit per write
+queue entry, taken at a step's first read and returned when the step's entry
+leaves the queue, so the queue cannot overflow and no stage waits on a later
+one.
+
+SECDED
+------
+
+Hsiao (72,64): codeword[63:0] is data, codeword[71:64] check bits. Data bit i
+has parity-check column ``hsiao_column(i)`` (``iv_pkg``): the 56 weight-3
+bytes in ascending order, then the first 8 weight-5 bytes ascending; check
+bit j has column 1 << j. check[j] is the XOR of the data bits whose column has
+bit j set. The syndrome is stored check XOR recomputed check: zero is clean,
+a column match corrects that bit (data or check), anything else is
+uncorrectable. The all-zero word is a codeword.
+
+Fix queue
+---------
+
+A correctable read from any source queues (address, corrected codeword). An
+entry is dropped if any write to its address is granted after its read: the
+pool marks a response ``stale`` when such a write was granted while the read
+was in flight, and the queue drops entries on every later matching write
+grant. This keeps a corrected stale word from overwriting a newer result (an
+in-place add whose vd equals vs1). A full queue drops the new entry and counts
+it; the scrubber repairs the word later.
+
+Scrubber
+--------
+
+One read every SCRUB_INTERVAL cycles, the interval counted from when it fell
+due, not from the grant, so a sweep takes NREG x SCRUB_INTERVAL cycles plus
+one grant delay (32,776 at the defaults). The address wraps over NREG.
+Correctable words go to the fix queue like any read; uncorrectable ones are
+counted and logged (address, syndrome) for the global page and raise the fault
+IRQ. Enabled out of reset by SCRUB_CTRL.ENABLE.
+
+Scheduler and slices
+--------------------
+
+Per channel the scheduler keeps, in TMR registers: state, decoded command
+(``cmd_info_t``), ranges, next step, registers written, whether every step was
+issued, whether the channel is in the sequencer, error code, tag and count,
+sticky flags. Round-robin pointers are TMR registers too.
+
+* Start arbitration: one candidate a cycle, round-robin over channels in
+  state WAITING whose FIFO head is valid; the candidate is registered, then
+  the group checker decides in the next cycle: START (state ACTIVE, decoded
+  fields and ranges saved; a zero count retires at once), REJECT (retire with
+  the code, halt) or WAIT.
+* Slices: round-robin over ACTIVE channels that are not in the sequencer and
+  have steps left. The sequencer holds the current context and one preloaded
+  next context. A slice is SLICE steps, cut short when the command's steps are
+  all issued. At a slice end the sequencer switches to the preloaded context
+  (at most 2 idle port cycles) or, with none loaded, continues the same
+  channel with no gap, and reports the leaving channel's progress.
+* Retirement: when the command's last write queue entry leaves the queue.
+  STATUS updates in the next cycle, the FIFO pops, the DONE or ERROR event
+  goes to the front end.
+* Abort: the lane datapath reports an uncorrectable operand; the channel goes
+  ABORTING, the sequencer drops its contexts at once, the datapath turns the
+  rest of its steps into entries without writes, and the command retires
+  UNCORRECTABLE when its marker entry leaves the queue; then HALTED.
+
+With every channel saturated a channel waits at most seven slices of 3 x
+SLICE = 48 port slots, plus 2 switch cycles a slice and about 6 scrub slots:
+about 360 cycles, against the 400-cycle target.
+
+TMR
+---
+
+``iv_tmr_reg`` holds three copies with ``keep`` attributes, a majority voter,
+and reloads every copy each cycle (next value when enabled, voted value
+otherwise), so one upset is gone a cycle later. Its mismatch output is high in
+any cycle the copies disagree; the front end counts such cycles. Used for the
+scheduler's state, FIFO pointers and counts, windows and lock bits, and the
+per-channel dot accumulators.
+
+10. Unit interfaces
+===================
+
+See ``interfaces.rst``.
+
+11. Verification
+================
+
+See ``verification.rst``.

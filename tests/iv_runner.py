@@ -1,0 +1,72 @@
+"""Build and run one cocotb testbench on Verilator, in build/<name>/.
+
+Every test runs with assertions on, random initial flop values from a fixed
+seed, and a cocotb seed fixed by the caller, so a run repeats exactly.
+"""
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[1]
+TESTS = ROOT / "tests"
+
+
+def file_list(name):
+    """Paths named in a file list of rtl/ (one per line, relative to the root)."""
+    paths = []
+    for line in (ROOT / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            paths.append(ROOT / line)
+    return paths
+
+
+def sim_sources():
+    """The whole design for simulation: RTL, bound checkers, SRAM models."""
+    return file_list("iron_vector_sim.f")
+
+
+def run(name, toplevel, sources, test_module, parameters=None, seed=1,
+        build_args=(), plusargs=(), testcase=None, test_dir=None):
+    """Build `toplevel` from `sources` and run the cocotb module `test_module`.
+
+    `test_module` is importable from `test_dir` (default: tests/unit).
+    Raises (through the cocotb runner) when any cocotb test fails.
+    """
+    build_dir = ROOT / "build" / name
+    module_dir = Path(test_dir) if test_dir else TESTS / "unit"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_dir=str(build_dir),
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-lint",
+            "-Wno-style",
+            "-O2",
+            "--build-jobs", "2",
+            *build_args,
+        ],
+    )
+    env_path = os.pathsep.join([str(module_dir), str(TESTS), os.environ.get("PYTHONPATH", "")])
+    runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        test_dir=str(build_dir),
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        extra_env={"PYTHONPATH": env_path},
+    )
+
+
+if __name__ == "__main__":
+    sys.exit("import this module from a pytest file")
