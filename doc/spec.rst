@@ -323,11 +323,15 @@ exactly one ACK or ERR, in order.
    pool window  accept   STALL=1  STALL=1  ACK/ERR  STALL=0
 
 Register accesses answer in the next cycle, one per cycle back to back. A pool
-window access holds STALL from the next cycle until its response, which comes
-three cycles after its port grant (grant, macro, capture, decode). CYC dropped
-while a window access is pending drops its response; the pool access itself
-completes. A push to CMD_HI writes the FIFO in the accept cycle; its ACK is the
-*push acknowledge* the latency targets count from.
+window access holds STALL from the next cycle until its response. A read's
+response comes three cycles after its port grant (grant, macro, capture,
+decode); a write's in the cycle after its grant. A window write is checked
+against the active commands' ranges in every cycle it waits, so a command that
+starts meanwhile turns it into ERR_O before it can reach the port. CYC dropped
+before the grant abandons the access (no pool access, no response); dropped
+after the grant, the access completes and its response is dropped. A push to
+CMD_HI writes the FIFO in the accept cycle; its ACK is the *push acknowledge*
+the latency targets count from.
 
 9. Micro-architecture
 =====================
@@ -437,6 +441,20 @@ sticky flags. Round-robin pointers are TMR registers too.
   all issued. At a slice end the sequencer switches to the preloaded context
   (at most 2 idle port cycles) or, with none loaded, continues the same
   channel with no gap, and reports the leaving channel's progress.
+* Sequencer: the request register is loaded when empty or granted. A step
+  takes one write-queue credit at its first read; the credits start at the
+  queue depth and come back when an entry leaves. Reads of step k are issued
+  back to back in the sequencer's own stream (other requesters may come
+  between them at the port), VS1 first. A step abandoned by an abort before
+  its last read was granted gives its credit back at once.
+* Lane datapath: the step's operands are collected from the command
+  responses; a VS1 response always starts a new step. The step enters EX1 in
+  the cycle its ``step_end`` response is visible. Every step pushes exactly
+  one write-queue entry. An uncorrectable operand poisons the step: the
+  entry becomes a retire marker without a write, an abort event goes to the
+  scheduler, and the channel's later steps of that command push entries
+  without a write and without ``last``. The first step of the next command
+  clears the poison.
 * Retirement: when the command's last write queue entry leaves the queue.
   STATUS updates in the next cycle, the FIFO pops, the DONE or ERROR event
   goes to the front end.
