@@ -203,7 +203,6 @@ iv_frontend #(CHANNELS, NREG, SLICE, FIFO_DEPTH, SCRUB_INTERVAL)
 Top
 ===
 
-iron_vector #(CHANNELS = 8, NREG = 512, VLEN = 64, SLICE = 16, FIFO_DEPTH = 4,
-SCRUB_INTERVAL = 64)
+iron_vector #(CHANNELS = 8, NREG = 512, VLEN = 64, SLICE = 16, FIFO_DEPTH = 4, SCRUB_INTERVAL = 64)
   ``clk_i``, ``rst_ni``, the Wishbone ports above, ``irq_o[CHANNELS-1:0]``,
   ``irq_fault_o``. Instantiates ``iv_reset_sync`` and every unit.

@@ -1,6 +1,6 @@
-=========================================
+==============================================
 iron-vector: time-shared integer vector engine
-=========================================
+==============================================
 
 .. contents::
    :local:
@@ -480,9 +480,9 @@ per-channel dot accumulators.
 10. Unit interfaces
 ===================
 
-See ``interfaces.rst``.
+:doc:`interfaces` lists every unit's ports.
 
 11. Verification
 ================
 
-See ``verification.rst``.
+:doc:`verification` is the test plan.

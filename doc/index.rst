@@ -1,0 +1,9 @@
+iron-vector documentation
+=========================
+
+.. toctree::
+   :maxdepth: 2
+
+   spec
+   interfaces
+   verification
