@@ -394,7 +394,7 @@ SECDED
 ------
 
 Hsiao (72,64): codeword[63:0] is data, codeword[71:64] check bits. Data bit i
-has parity-check column ``hsiao_column(i)`` (``iv_pkg``): the 56 weight-3
+has parity-check column ``HsiaoColumns[i]`` (``iv_pkg``): the 56 weight-3
 bytes in ascending order, then the first 8 weight-5 bytes ascending; check
 bit j has column 1 << j. check[j] is the XOR of the data bits whose column has
 bit j set. The syndrome is stored check XOR recomputed check: zero is clean,

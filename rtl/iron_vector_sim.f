@@ -15,10 +15,13 @@ rtl/iv_cmd_fifo.sv
 rtl/iv_group_checker.sv
 rtl/iv_scheduler.sv
 rtl/iv_access_seq.sv
+rtl/iv_simd_mul.sv
 rtl/iv_lane_dp.sv
 rtl/iv_write_queue.sv
+rtl/iv_fe_sat_counter.sv
 rtl/iv_frontend.sv
 rtl/iron_vector.sv
+tests/sram_models/iv_sram_model_core.sv
 tests/sram_models/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_512x8_c3_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_256x64_c2_bm_bist.sv

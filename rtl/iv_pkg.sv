@@ -243,25 +243,28 @@ package iv_pkg;
     logic [CheckW-1:0]   syndrome;
   } ecc_event_t;
 
-  // Hsiao (72,64) parity-check column of data bit i: the i-th odd-weight
-  // byte in the order all weight-3 values ascending, then weight-5 values
-  // ascending (56 + 8 columns). Check bit j has the unit column 1 << j.
-  function automatic logic [CheckW-1:0] hsiao_column(input int unsigned bit_index);
-    int unsigned seen;
-    logic [CheckW-1:0] column;
-    seen   = 0;
-    column = '0;
+  // Hsiao (72,64) parity-check columns of the data bits: the odd-weight bytes
+  // in the order all weight-3 values ascending, then weight-5 values ascending
+  // (56 + 8 columns). Check bit j has the unit column 1 << j. Built once at
+  // elaboration; the encoder and decoder index the constant table.
+  typedef logic [DataW-1:0][CheckW-1:0] hsiao_table_t;
+
+  function automatic hsiao_table_t hsiao_columns();
+    hsiao_table_t table_value;
+    int unsigned  seen;
+    table_value = '0;
+    seen = 0;
     for (int weight = 3; weight <= 5; weight += 2) begin
       for (int value = 0; value < 256; value++) begin
-        if ($countones(value[7:0]) == weight) begin
-          if (seen == bit_index) begin
-            column = value[7:0];
-          end
+        if ($countones(value[7:0]) == weight && seen < DataW) begin
+          table_value[seen] = value[7:0];
           seen++;
         end
       end
     end
-    return column;
+    return table_value;
   endfunction
+
+  localparam hsiao_table_t HsiaoColumns = hsiao_columns();
 
 endpackage

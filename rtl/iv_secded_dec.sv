@@ -19,7 +19,7 @@ module iv_secded_dec
     recomputed = '0;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
       if (codeword_i[bit_index]) begin
-        recomputed = recomputed ^ hsiao_column(bit_index);
+        recomputed = recomputed ^ HsiaoColumns[bit_index];
       end
     end
   end
@@ -32,7 +32,7 @@ module iv_secded_dec
   always_comb begin
     flip_mask = '0;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      flip_mask[bit_index] = (syndrome == hsiao_column(bit_index));
+      flip_mask[bit_index] = (syndrome == HsiaoColumns[bit_index]);
     end
     for (int unsigned check_index = 0; check_index < CheckW; check_index++) begin
       flip_mask[DataW+check_index] = (syndrome == CheckW'(1 << check_index));

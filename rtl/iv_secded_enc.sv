@@ -1,5 +1,5 @@
 // Hsiao (72,64) encoder: check bit j is the parity of the data bits whose
-// parity-check column has bit j set (columns from iv_pkg::hsiao_column).
+// parity-check column has bit j set (columns from iv_pkg::HsiaoColumns).
 module iv_secded_enc
   import iv_pkg::*;
 (
@@ -13,7 +13,7 @@ module iv_secded_enc
     check = '0;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
       if (data_i[bit_index]) begin
-        check = check ^ hsiao_column(bit_index);
+        check = check ^ HsiaoColumns[bit_index];
       end
     end
   end

@@ -3,13 +3,15 @@
 module iron_vector_checker
   import iv_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_sync_n,
-    input logic        [NumSrc-1:0] arb_src_grant,
-    input logic        [NumSrc-1:0] src_arb_valid,
-    input logic                     scrub_due,
-    input logic                     init_done,
-    input pool_grant_t              arb_pool_grant
+    input logic              clk_i,
+    input logic              rst_sync_n,
+    input logic [NumSrc-1:0] arb_src_grant,
+    input logic              bus_arb_valid,
+    input logic              scrub_due,
+    input logic              init_done,
+    input logic              port_grant_valid,
+    input logic              seq_obs_valid,
+    input logic [ ChanW-1:0] seq_obs_chan
 );
 
   localparam int unsigned ScrubBound = 8;
@@ -19,8 +21,7 @@ module iron_vector_checker
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) $onehot0(arb_src_grant));
 
   a_grant_matches_port :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      arb_pool_grant.valid == (|arb_src_grant));
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) port_grant_valid == (|arb_src_grant));
 
   // Consecutive cycles a requester has waited; a request may be withdrawn
   // (a bus access abandoned by CYC), which restarts the count.
@@ -33,15 +34,15 @@ module iron_vector_checker
       bus_wait_q   <= '0;
     end else begin
       scrub_wait_q <= (scrub_due && !arb_src_grant[SRC_SCRUB]) ? scrub_wait_q + 8'd1 : '0;
-      bus_wait_q   <= (init_done && src_arb_valid[SRC_BUS] && !arb_src_grant[SRC_BUS]) ? bus_wait_q + 8'd1 : '0;
+      bus_wait_q   <= (init_done && bus_arb_valid && !arb_src_grant[SRC_BUS]) ? bus_wait_q + 8'd1 : '0;
     end
   end
 
   a_scrub_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) scrub_wait_q <= ScrubBound);
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) scrub_wait_q <= 8'(ScrubBound));
 
   a_bus_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) bus_wait_q <= BusBound);
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) bus_wait_q <= 8'(BusBound));
 
   a_zeroize_first :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
@@ -51,18 +52,28 @@ module iron_vector_checker
   cover property (@(posedge clk_i) disable iff (!rst_sync_n)
       scrub_due && !arb_src_grant[SRC_SCRUB]);
 
+  // A slice switch between channels, seen from the sequencer's current slice.
+  c_seq_switch :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_n) seq_obs_valid && $past(
+      seq_obs_valid
+  ) && seq_obs_chan != $past(
+      seq_obs_chan
+  ));
+
   c_bus_waits :
   cover property (@(posedge clk_i) disable iff (!rst_sync_n)
-      src_arb_valid[SRC_BUS] && !arb_src_grant[SRC_BUS]);
+      bus_arb_valid && !arb_src_grant[SRC_BUS]);
 
 endmodule
 
 bind iron_vector iron_vector_checker u_iron_vector_checker (
-    .clk_i         (clk_i),
-    .rst_sync_n    (rst_sync_n),
-    .arb_src_grant (arb_src_grant),
-    .src_arb_valid (src_arb_valid),
-    .scrub_due     (scrub_due),
-    .init_done     (init_done),
-    .arb_pool_grant(arb_pool_grant)
+    .clk_i           (clk_i),
+    .rst_sync_n      (rst_sync_n),
+    .arb_src_grant   (arb_src_grant),
+    .bus_arb_valid   (src_arb_valid[SRC_BUS]),
+    .scrub_due       (scrub_due),
+    .init_done       (init_done),
+    .port_grant_valid(arb_pool_grant.valid),
+    .seq_obs_valid   (seq_obs_valid),
+    .seq_obs_chan    (seq_obs_chan)
 );

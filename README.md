@@ -1,0 +1,66 @@
+# iron-vector
+
+A time-shared integer vector engine for a spacecraft payload processor, in
+SystemVerilog for IHP SG13G2 at 75 MHz. Eight command channels push 128-bit
+commands through a Wishbone B4 pipelined slave; all channels share one
+SECDED-protected register pool (NREG x 64 bits in the PDK's single-port SRAM
+macros) and one SIMD lane datapath (four int16 or eight int8 lanes). A
+scheduler with triplicated state interleaves the channels in round-robin
+slices. Commands operate on register groups (head plus element count, no
+strip-mining): add, sub, multiply low, axpy and dot product (48-bit
+accumulator) on int8 and int16.
+
+The specification is in `doc/` (reStructuredText): `doc/spec.rst` (behaviour,
+address map, command format, micro-architecture), `doc/interfaces.rst` (unit
+ports), `doc/verification.rst` (test plan and cover points).
+
+## Parameters
+
+| parameter | default | supported |
+|---|---|---|
+| CHANNELS | 8 | 1 to 8 |
+| NREG | 512 | 256, 512, 1024 |
+| VLEN | 64 | 64 |
+| SLICE | 16 | 1 to 64 |
+| FIFO_DEPTH | 4 | 2, 4, 8 |
+| SCRUB_INTERVAL | 64 | 16 to 65535 |
+
+An unsupported value stops elaboration with an error.
+
+## Layout
+
+| path | contents |
+|---|---|
+| `rtl/` | one module per file; `iron_vector.f` (synthesis) and `iron_vector_sim.f` (simulation) file lists; `lint_waivers.vlt` |
+| `rtl/sva/` | bound assertion checkers (simulation list only) |
+| `tests/unit/`, `tests/top/` | cocotb testbenches, run by pytest |
+| `tests/model/` | Python reference model and Hsiao code |
+| `tests/sram_models/` | the project's behavioural models of the SRAM macros |
+| `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere |
+| `flow/` | elaboration check, macro black boxes |
+| `doc/` | specification |
+
+## Running
+
+Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`,
+Python 3.11 with the packages in `tests/requirements.txt`
+(`python3 -m pip install -r tests/requirements.txt`).
+
+The test command, which CI runs through `.ci/run`:
+
+    make lint test elab
+
+- `make lint`: Verilator `-Wall` and slang (`-Werror`) on the whole design
+  with its checkers and macro models, and Verible's format check on every
+  SystemVerilog file. Waivers are all in `rtl/lint_waivers.vlt`, each with its
+  reason.
+- `make test`: every unit and top-level test (pytest running cocotb 2.1 on
+  Verilator, in parallel), assertions on, random initial state, fixed seeds.
+- `make elab`: Yosys reads the whole design (`read_slang`, macros as black
+  boxes) and fails on any latch, combinational loop, undriven or multiply
+  driven net, or any Yosys warning it cannot classify.
+
+## Known issues
+
+- The gather/scatter address unit is not built: GATHER and SCATTER commands
+  are rejected with ILLEGAL.
