@@ -1,0 +1,67 @@
+// Zeroize invariants: every register written once with the all-zero codeword,
+// in address order, and init_done_o raised only after the last grant.
+module iv_zeroize_checker
+  import iv_pkg::*;
+#(
+    parameter int unsigned NREG = 512
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      zero_arb_valid_o,
+    input pool_req_t zero_arb_req_o,
+    input logic      arb_zero_grant_i,
+    input logic      init_done_o
+);
+
+  // Grants seen since reset, counted independently of the unit's address.
+  logic [31:0] grant_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_count_q <= '0;
+    end else if (arb_zero_grant_i) begin
+      grant_count_q <= grant_count_q + 32'd1;
+    end
+  end
+
+  // Every property is disabled by the asynchronous reset that the unit's flops
+  // use, which Verilator reports as a net used both ways.
+  // verilator lint_off SYNCASYNCNET
+  a_valid_until_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_arb_valid_o == !init_done_o);
+
+  a_grant_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arb_zero_grant_i |-> zero_arb_valid_o);
+
+  a_zero_codeword :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      zero_arb_valid_o |-> zero_arb_req_o.we && (zero_arb_req_o.wdata == '0));
+
+  a_address_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      zero_arb_valid_o |-> (32'(zero_arb_req_o.addr) == grant_count_q) && (grant_count_q < NREG));
+
+  a_done_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      init_done_o
+  ) |-> (grant_count_q == NREG));
+
+  a_done_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_o |=> init_done_o);
+
+  a_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      zero_arb_valid_o && !arb_zero_grant_i |=> zero_arb_valid_o && $stable(
+      zero_arb_req_o
+  ));
+
+  c_zeroize_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(init_done_o));
+
+  c_zeroize_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zero_arb_valid_o && !arb_zero_grant_i);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind iv_zeroize iv_zeroize_checker #(.NREG(NREG)) u_iv_zeroize_checker (.*);
