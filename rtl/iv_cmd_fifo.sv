@@ -8,17 +8,17 @@ module iv_cmd_fifo
     // FIFO_FE level width: counts 0 to 8 entries
     localparam int unsigned LevelW     = 4
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic fe_fifo_push_i,
-    input  cmd_t fe_fifo_cmd_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fe_fifo_push_i,
+    input cmd_t fe_fifo_cmd_i,
     output logic fifo_fe_full_o,
     output logic [LevelW-1:0] fifo_fe_level_o,
     output logic fifo_sched_head_valid_o,
     output cmd_t fifo_sched_head_o,
     output logic fifo_sched_head_ecc_err_o,
-    input  logic sched_fifo_pop_i,
-    input  logic sched_fifo_flush_i,
+    input logic sched_fifo_pop_i,
+    input logic sched_fifo_flush_i,
     output logic tmr_mismatch_o
 );
 

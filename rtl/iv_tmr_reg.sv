@@ -1,6 +1,7 @@
 // Triplicated register with majority vote. Every copy reloads each cycle, from
 // d_i when enabled and from the vote otherwise, so a single upset lasts one
-// cycle. The keep attributes stop synthesis from merging the copies.
+// cycle. The keep attributes on the copies and their processes stop synthesis
+// from merging the three identical flops into one.
 module iv_tmr_reg #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -22,6 +23,7 @@ module iv_tmr_reg #(
   assign vote = (copy_a_q & copy_b_q) | (copy_b_q & copy_c_q) | (copy_a_q & copy_c_q);
   assign next_value = en_i ? d_i : vote;
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_a_q <= RESET_VALUE;
@@ -30,6 +32,7 @@ module iv_tmr_reg #(
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_b_q <= RESET_VALUE;
@@ -38,6 +41,7 @@ module iv_tmr_reg #(
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_c_q <= RESET_VALUE;

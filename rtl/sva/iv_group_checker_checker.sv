@@ -1,0 +1,462 @@
+// Bound checker of iv_group_checker: recomputes the operand ranges with plain
+// integer arithmetic and the start checks from them; a started command never
+// overlaps another channel's active command, and windows and locks behave.
+module iv_group_checker_checker
+  import iv_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 8,
+    parameter int unsigned NREG = 512
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sched_chk_valid_i,
+    input logic [ChanW-1:0] sched_chk_chan_i,
+    input cmd_t sched_chk_cmd_i,
+    input logic sched_chk_ecc_err_i,
+    input logic [CHANNELS-1:0] sched_chk_active_i,
+    input cmd_ranges_t sched_chk_ranges_i[CHANNELS],
+    input chk_verdict_e chk_sched_verdict_o,
+    input err_e chk_sched_err_o,
+    input cmd_info_t chk_sched_info_o,
+    input cmd_ranges_t chk_sched_ranges_o,
+    input logic fe_chk_win_we_i,
+    input logic [ChanW-1:0] fe_chk_win_chan_i,
+    input logic fe_chk_win_sel_i,
+    input logic [RegAddrW-1:0] fe_chk_win_base_i,
+    input logic [RegAddrW-1:0] fe_chk_win_limit_i,
+    input logic [CHANNELS-1:0] fe_chk_lock_set_i,
+    input logic [CHANNELS-1:0] chk_fe_lock_o,
+    input logic [RegAddrW-1:0] chk_fe_rd_base_o[CHANNELS],
+    input logic [RegAddrW-1:0] chk_fe_rd_limit_o[CHANNELS],
+    input logic [RegAddrW-1:0] chk_fe_wr_base_o[CHANNELS],
+    input logic [RegAddrW-1:0] chk_fe_wr_limit_o[CHANNELS],
+    input logic [RegAddrW-1:0] fe_chk_query_addr_i,
+    input logic chk_fe_query_hit_o
+);
+
+  localparam int unsigned NumOpnd = 3;
+  localparam int unsigned OpndVd = 0;
+  localparam int unsigned OpndVs1 = 1;
+  localparam int unsigned OpndVs2 = 2;
+  localparam longint unsigned Int8Lanes = 8;
+  localparam longint unsigned Int16Lanes = 4;
+  localparam longint unsigned IndexLanes = 4;
+  localparam longint unsigned PoolRegs = longint'(NREG);
+
+  // Naming rst_ni directly in a property beside its asynchronous flops makes
+  // the Verilator lint report it as both a synchronous and an asynchronous net.
+  logic reset_active;
+
+  assign reset_active = !rst_ni;
+
+  // ---------------------------------------------------------------------------
+  // Reference ranges and start checks, in 64-bit integers (nothing can wrap)
+  // ---------------------------------------------------------------------------
+  cmd_t cand;
+  longint unsigned lanes;
+  longint unsigned count_regs;
+  longint unsigned scalar_regs;
+  longint unsigned index_regs;
+  logic [NumOpnd-1:0] ref_used;
+  longint unsigned ref_head[NumOpnd];
+  longint unsigned ref_regs[NumOpnd];
+  longint unsigned ref_tail[NumOpnd];
+  longint unsigned ref_rd_base;
+  longint unsigned ref_rd_limit;
+  longint unsigned ref_wr_base;
+  longint unsigned ref_wr_limit;
+  logic ref_elementwise;
+  logic ref_gather_scatter;
+  logic ref_legal;
+  logic ref_range_ok;
+  logic ref_window_ok;
+  logic ref_overlap_ok;
+  logic ref_hazard;
+  logic out_hazard;
+  chk_verdict_e ref_verdict;
+  err_e ref_err;
+
+  assign cand = sched_chk_cmd_i;
+
+  function automatic logic spans_meet(longint unsigned head_a, longint unsigned tail_a,
+                                      longint unsigned head_b, longint unsigned tail_b);
+    return (head_a <= tail_b) && (head_b <= tail_a);
+  endfunction
+
+  function automatic logic range_meets(longint unsigned head_a, longint unsigned tail_a,
+                                       range_t range_b);
+    return range_b.valid &&
+        spans_meet(head_a, tail_a, longint'(range_b.head), longint'(range_b.tail));
+  endfunction
+
+  function automatic logic out_ranges_meet(range_t range_a, range_t range_b);
+    return range_a.valid && range_meets(longint'(range_a.head), longint'(range_a.tail), range_b);
+  endfunction
+
+  always_comb begin
+    lanes = cand.ew16 ? Int16Lanes : Int8Lanes;
+    count_regs = (longint'(cand.count) + lanes - 1) / lanes;
+    scalar_regs = (longint'(cand.scalar) + lanes - 1) / lanes;
+    index_regs = (longint'(cand.count) + IndexLanes - 1) / IndexLanes;
+
+    ref_head[OpndVd] = longint'(cand.vd_head);
+    ref_head[OpndVs1] = longint'(cand.vs1_head);
+    ref_head[OpndVs2] = longint'(cand.vs2_head);
+    ref_regs[OpndVd] = count_regs;
+    ref_regs[OpndVs1] = count_regs;
+    ref_regs[OpndVs2] = count_regs;
+    ref_used = '0;
+    ref_elementwise = 1'b0;
+    ref_gather_scatter = 1'b0;
+    case (cand.opcode)
+      OP_ADD, OP_SUB, OP_MUL: begin
+        ref_elementwise = 1'b1;
+        ref_used = {!cand.scalar_form, 1'b1, 1'b1};
+      end
+      OP_AXPY: begin
+        ref_elementwise = 1'b1;
+        ref_used = '1;
+      end
+      OP_DOT: begin
+        ref_regs[OpndVd] = 1;
+        ref_used = {!cand.scalar_form, 1'b1, 1'b1};
+      end
+      OP_GATHER: begin
+        ref_gather_scatter = 1'b1;
+        ref_regs[OpndVs1] = scalar_regs;
+        ref_regs[OpndVs2] = index_regs;
+        ref_used = {1'b1, scalar_regs != 0, 1'b1};
+      end
+      OP_SCATTER: begin
+        ref_gather_scatter = 1'b1;
+        ref_regs[OpndVd] = scalar_regs;
+        ref_regs[OpndVs2] = index_regs;
+        ref_used = {1'b1, 1'b1, scalar_regs != 0};
+      end
+      default: begin
+        ref_used = '0;
+      end
+    endcase
+    if (cand.count == '0) begin
+      ref_used = '0;
+    end
+    for (int unsigned opnd = 0; opnd < NumOpnd; opnd++) begin
+      ref_tail[opnd] = ref_head[opnd] + ref_regs[opnd] - 1;
+    end
+
+    ref_legal = (cand.opcode >= OP_ADD) && (cand.opcode <= OP_DOT);
+    if ((cand.opcode == OP_GATHER) || (cand.opcode == OP_SCATTER)) begin
+      ref_legal = GatherScatterBuilt && !cand.scalar_form;
+    end
+    if ((cand.opcode == OP_AXPY) && cand.scalar_form) begin
+      ref_legal = 1'b0;
+    end
+    if ((cand.rsvd_lo != '0) || (cand.rsvd_hi != '0)) begin
+      ref_legal = 1'b0;
+    end
+
+    ref_range_ok = 1'b1;
+    for (int unsigned opnd = 0; opnd < NumOpnd; opnd++) begin
+      if (ref_used[opnd] && (ref_tail[opnd] >= PoolRegs)) begin
+        ref_range_ok = 1'b0;
+      end
+    end
+
+    ref_rd_base  = 0;
+    ref_rd_limit = 0;
+    ref_wr_base  = 0;
+    ref_wr_limit = 0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (int'(sched_chk_chan_i) == chan) begin
+        ref_rd_base  = longint'(chk_fe_rd_base_o[chan]);
+        ref_rd_limit = longint'(chk_fe_rd_limit_o[chan]);
+        ref_wr_base  = longint'(chk_fe_wr_base_o[chan]);
+        ref_wr_limit = longint'(chk_fe_wr_limit_o[chan]);
+      end
+    end
+    ref_window_ok = 1'b1;
+    if (ref_used[OpndVd] &&
+        ((ref_head[OpndVd] < ref_wr_base) || (ref_tail[OpndVd] > ref_wr_limit))) begin
+      ref_window_ok = 1'b0;
+    end
+    for (int unsigned opnd = OpndVs1; opnd <= OpndVs2; opnd++) begin
+      if (ref_used[opnd] && ((ref_head[opnd] < ref_rd_base) || (ref_tail[opnd] > ref_rd_limit)))
+      begin
+        ref_window_ok = 1'b0;
+      end
+    end
+
+    ref_overlap_ok = 1'b1;
+    for (int unsigned opnd = OpndVs1; opnd <= OpndVs2; opnd++) begin
+      if (ref_used[OpndVd] && ref_used[opnd] && spans_meet(
+              ref_head[OpndVd], ref_tail[OpndVd], ref_head[opnd], ref_tail[opnd]
+          )) begin
+        if (ref_gather_scatter || (ref_elementwise && (ref_head[OpndVd] != ref_head[opnd]))) begin
+          ref_overlap_ok = 1'b0;
+        end
+      end
+    end
+
+    // Hazards, once from the reference ranges and once from the ranges the
+    // design hands to the scheduler.
+    ref_hazard = 1'b0;
+    out_hazard = 1'b0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (sched_chk_active_i[chan] && (int'(sched_chk_chan_i) != chan)) begin
+        for (int unsigned opnd = OpndVs1; opnd <= OpndVs2; opnd++) begin
+          if (ref_used[opnd] && range_meets(
+                  ref_head[opnd], ref_tail[opnd], sched_chk_ranges_i[chan].vd
+              )) begin
+            ref_hazard = 1'b1;
+          end
+        end
+        if (ref_used[OpndVd] && (range_meets(
+                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vd
+            ) || range_meets(
+                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vs1
+            ) || range_meets(
+                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vs2
+            ))) begin
+          ref_hazard = 1'b1;
+        end
+        if (out_ranges_meet(
+                chk_sched_ranges_o.vs1, sched_chk_ranges_i[chan].vd
+            ) || out_ranges_meet(
+                chk_sched_ranges_o.vs2, sched_chk_ranges_i[chan].vd
+            ) || out_ranges_meet(
+                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vd
+            ) || out_ranges_meet(
+                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vs1
+            ) || out_ranges_meet(
+                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vs2
+            )) begin
+          out_hazard = 1'b1;
+        end
+      end
+    end
+
+    ref_verdict = CHK_START;
+    ref_err = ERR_NONE;
+    if (!sched_chk_valid_i) begin
+      ref_verdict = CHK_WAIT;
+    end else if (sched_chk_ecc_err_i) begin
+      ref_verdict = CHK_REJECT;
+      ref_err = ERR_CMD_ECC;
+    end else if (!ref_legal) begin
+      ref_verdict = CHK_REJECT;
+      ref_err = ERR_ILLEGAL;
+    end else if (!ref_range_ok) begin
+      ref_verdict = CHK_REJECT;
+      ref_err = ERR_RANGE;
+    end else if (!ref_window_ok) begin
+      ref_verdict = CHK_REJECT;
+      ref_err = ERR_WINDOW;
+    end else if (!ref_overlap_ok) begin
+      ref_verdict = CHK_REJECT;
+      ref_err = ERR_OVERLAP;
+    end else if (ref_hazard) begin
+      ref_verdict = CHK_WAIT;
+    end
+  end
+
+  // Ranges and decoded fields the scheduler saves at a start.
+  logic start_ranges_match;
+  logic start_info_match;
+  range_t out_range[NumOpnd];
+  longint unsigned ref_last_lanes;
+
+  assign out_range[OpndVd]  = chk_sched_ranges_o.vd;
+  assign out_range[OpndVs1] = chk_sched_ranges_o.vs1;
+  assign out_range[OpndVs2] = chk_sched_ranges_o.vs2;
+
+  always_comb begin
+    start_ranges_match = 1'b1;
+    for (int unsigned opnd = 0; opnd < NumOpnd; opnd++) begin
+      if (out_range[opnd].valid != ref_used[opnd]) begin
+        start_ranges_match = 1'b0;
+      end
+      if (ref_used[opnd] && ((longint'(out_range[opnd].head) != ref_head[opnd]) ||
+                             (longint'(out_range[opnd].tail) != ref_tail[opnd]))) begin
+        start_ranges_match = 1'b0;
+      end
+    end
+    ref_last_lanes = longint'(cand.count) - (count_regs - 1) * lanes;
+    start_info_match = (int'(chk_sched_info_o.exe) == int'(cand.opcode) - 1) &&
+        (chk_sched_info_o.ew16 == cand.ew16) && (chk_sched_info_o.tag == cand.tag) &&
+        (chk_sched_info_o.scalar_form == cand.scalar_form) &&
+        (chk_sched_info_o.scalar == cand.scalar) && (chk_sched_info_o.vd_head == cand.vd_head) &&
+        (chk_sched_info_o.vs1_head == cand.vs1_head) &&
+        (chk_sched_info_o.vs2_head == cand.vs2_head) &&
+        (longint'(chk_sched_info_o.nsteps) == count_regs);
+    if ((cand.count != '0) && (longint'(chk_sched_info_o.last_lanes) != ref_last_lanes)) begin
+      start_info_match = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference windows, locks and pool window query
+  // ---------------------------------------------------------------------------
+  logic [RegAddrW-1:0] ref_win_rd_base_q[CHANNELS];
+  logic [RegAddrW-1:0] ref_win_rd_limit_q[CHANNELS];
+  logic [RegAddrW-1:0] ref_win_wr_base_q[CHANNELS];
+  logic [RegAddrW-1:0] ref_win_wr_limit_q[CHANNELS];
+  logic [CHANNELS-1:0] ref_lock_q;
+  logic [CHANNELS-1:0] windows_match;
+  logic ref_query_hit;
+
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_ref_window
+    logic win_write_here;
+
+    assign win_write_here = fe_chk_win_we_i && (int'(fe_chk_win_chan_i) == chan);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ref_win_rd_base_q[chan]  <= '0;
+        ref_win_rd_limit_q[chan] <= RegAddrW'(NREG - 1);
+        ref_win_wr_base_q[chan]  <= '0;
+        ref_win_wr_limit_q[chan] <= RegAddrW'(NREG - 1);
+      end else if (win_write_here && fe_chk_win_sel_i) begin
+        ref_win_wr_base_q[chan]  <= fe_chk_win_base_i;
+        ref_win_wr_limit_q[chan] <= fe_chk_win_limit_i;
+      end else if (win_write_here) begin
+        ref_win_rd_base_q[chan]  <= fe_chk_win_base_i;
+        ref_win_rd_limit_q[chan] <= fe_chk_win_limit_i;
+      end
+    end
+
+    assign windows_match[chan] = (chk_fe_rd_base_o[chan] == ref_win_rd_base_q[chan]) &&
+        (chk_fe_rd_limit_o[chan] == ref_win_rd_limit_q[chan]) &&
+        (chk_fe_wr_base_o[chan] == ref_win_wr_base_q[chan]) &&
+        (chk_fe_wr_limit_o[chan] == ref_win_wr_limit_q[chan]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_lock_q <= '0;
+    end else begin
+      ref_lock_q <= ref_lock_q | fe_chk_lock_set_i;
+    end
+  end
+
+  always_comb begin
+    ref_query_hit = 1'b0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (sched_chk_active_i[chan] && (out_ranges_meet(
+              '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
+              sched_chk_ranges_i[chan].vd
+          ) || out_ranges_meet(
+              '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
+              sched_chk_ranges_i[chan].vs1
+          ) || out_ranges_meet(
+              '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
+              sched_chk_ranges_i[chan].vs2
+          ))) begin
+        ref_query_hit = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic verdict_start;
+  logic verdict_reject;
+  logic verdict_wait;
+
+  assign verdict_start  = (chk_sched_verdict_o == CHK_START);
+  assign verdict_reject = (chk_sched_verdict_o == CHK_REJECT);
+  assign verdict_wait   = (chk_sched_verdict_o == CHK_WAIT);
+
+  a_verdict_encoded :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start || verdict_reject || verdict_wait);
+
+  a_idle_waits :
+  assert property (@(posedge clk_i) disable iff (reset_active) !sched_chk_valid_i |-> verdict_wait);
+
+  a_reject_has_error :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      verdict_reject |-> (chk_sched_err_o != ERR_NONE));
+
+  a_start_no_error :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start |-> (chk_sched_err_o == ERR_NONE));
+
+  a_wait_no_error :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      verdict_wait |-> (chk_sched_err_o == ERR_NONE));
+
+  // The property the engine's freedom from conflicts and deadlock rests on.
+  a_start_no_hazard :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start |-> !(ref_hazard || out_hazard));
+
+  a_verdict_as_reference :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i |-> (chk_sched_verdict_o == ref_verdict));
+
+  a_error_as_reference :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i |-> (chk_sched_err_o == ref_err));
+
+  a_start_ranges :
+  assert property (@(posedge clk_i) disable iff (reset_active) verdict_start |-> start_ranges_match);
+
+  a_start_info :
+  assert property (@(posedge clk_i) disable iff (reset_active) verdict_start |-> start_info_match);
+
+  a_windows :
+  assert property (@(posedge clk_i) disable iff (reset_active) &windows_match);
+
+  a_lock_set_only :
+  assert property (@(posedge clk_i) disable iff (reset_active) chk_fe_lock_o == ref_lock_q);
+
+  a_query_hit :
+  assert property (@(posedge clk_i) disable iff (reset_active) chk_fe_query_hit_o == ref_query_hit);
+
+  c_start :
+  cover property (@(posedge clk_i) disable iff (reset_active) verdict_start);
+
+  c_start_zero_count :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && (sched_chk_cmd_i.count == '0));
+
+  c_start_in_place :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && ref_elementwise && chk_sched_ranges_o.vd.valid &&
+      (sched_chk_cmd_i.vd_head == sched_chk_cmd_i.vs1_head));
+
+  c_start_beside_active :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && (sched_chk_active_i != '0));
+
+  c_hazard_wait :
+  cover property (@(posedge clk_i) disable iff (reset_active) sched_chk_valid_i && verdict_wait);
+
+  c_reject_cmd_ecc :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_CMD_ECC);
+
+  c_reject_illegal :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_ILLEGAL);
+
+  c_reject_range :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_RANGE);
+
+  c_reject_window :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_WINDOW);
+
+  c_reject_overlap :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_OVERLAP);
+
+  c_query_hit :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_fe_query_hit_o);
+
+  c_lock_set :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_fe_lock_o != '0);
+
+endmodule
+
+bind iv_group_checker iv_group_checker_checker #(
+    .CHANNELS(CHANNELS),
+    .NREG    (NREG)
+) u_iv_group_checker_checker (.*);
