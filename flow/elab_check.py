@@ -52,10 +52,28 @@ def main(file_list, build_dir):
         findings.append("latch count line missing")
     elif int(latch_counts[0]) != 0:
         findings.append(f"latch: {latch_counts[0]} latch cells inferred")
+    findings += tmr_copies_kept(root, build)
     for finding in findings:
         print(finding)
     print(f"elab: {len(findings)} findings")
     return 1 if findings else 0
+
+
+def tmr_copies_kept(root, build, width=8):
+    """Synthesise one TMR register: all three copies must survive as flops."""
+    log = build / "tmr_synth.log"
+    script = (f"read_slang {root / 'rtl/iv_tmr_reg.sv'} -G WIDTH={width} --top iv_tmr_reg; "
+              "synth -top iv_tmr_reg; select -count t:$_DFF*")
+    run = subprocess.run(["yosys", "-p", script, "-l", str(log)], cwd=root,
+                         capture_output=True, text=True,
+                         env={"TMPDIR": "/tmp", "PATH": __import__("os").environ["PATH"]})
+    counts = re.findall(r"^(\d+) objects\.", log.read_text() if log.exists() else "", re.M)
+    if run.returncode != 0 or len(counts) != 1:
+        return ["TMR synthesis check did not run"]
+    if int(counts[0]) != 3 * width:
+        return [f"TMR copies merged: {counts[0]} flops for a {width}-bit register, expected {3 * width}"]
+    print(f"TMR check: {counts[0]} flops for a {width}-bit triplicated register")
+    return []
 
 
 if __name__ == "__main__":
