@@ -410,7 +410,10 @@ pool marks a response ``stale`` when such a write was granted while the read
 was in flight, and the queue drops entries on every later matching write
 grant. This keeps a corrected stale word from overwriting a newer result (an
 in-place add whose vd equals vs1). A full queue drops the new entry and counts
-it; the scrubber repairs the word later.
+it; the scrubber repairs the word later. An entry leaving in the same cycle
+makes room: the new entry is kept. With fix write-backs ranked first the queue
+rarely holds more than one entry; its depth covers bursts of corrected reads
+while init or another fix holds the port.
 
 Scrubber
 --------
