@@ -1,0 +1,368 @@
+// Bound checker of iv_frontend: Wishbone B4 pipelined slave protocol (one
+// response per accepted request, in order, only inside its bus cycle), the
+// pool window handshake and the address map's ERR rules, from its own decode.
+module iv_frontend_checker
+  import iv_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 8,
+    parameter int unsigned NREG = 512
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     wb_cyc_i,
+    input logic                     wb_stb_i,
+    input logic                     wb_we_i,
+    input logic      [  WbAdrW-1:0] wb_adr_i,
+    input logic      [  WbSelW-1:0] wb_sel_i,
+    input logic      [ WbDataW-1:0] wb_dat_o,
+    input logic                     wb_ack_o,
+    input logic                     wb_err_o,
+    input logic                     wb_stall_o,
+    input logic      [CHANNELS-1:0] fe_fifo_push_o,
+    input logic      [CHANNELS-1:0] fifo_fe_full_i,
+    input logic      [CHANNELS-1:0] fe_sched_resume_o,
+    input logic      [CHANNELS-1:0] fe_sched_flush_o,
+    input logic      [CHANNELS-1:0] fe_sched_clear_flags_o,
+    input logic                     fe_chk_win_we_o,
+    input logic      [CHANNELS-1:0] fe_chk_lock_set_o,
+    input logic      [CHANNELS-1:0] chk_fe_lock_i,
+    input logic      [RegAddrW-1:0] fe_chk_query_addr_o,
+    input logic                     chk_fe_query_hit_i,
+    input logic                     fe_arb_valid_o,
+    input pool_req_t                fe_arb_req_o,
+    input logic                     arb_fe_grant_i,
+    input pool_rsp_t                pool_fe_rsp_i,
+    input logic                     init_done_i
+);
+
+  // Address map of the specification, decoded here independently of the
+  // design: byte offsets of the last register of each page, read-only ones.
+  localparam logic [15:0] GlobalPageBase = 16'h0800;
+  localparam logic [15:0] PoolWindowBase = 16'h1000;
+  localparam logic [7:0] ChanLastOffset = 8'h50;  // RETIRED
+  localparam logic [10:0] GlobLastOffset = 11'h060;  // INIT_STATUS
+  localparam logic [7:0] ChanCmdHiOffset = 8'h08;
+  localparam logic [7:0] ChanStatusOffset = 8'h10;
+  localparam logic [7:0] ChanErrDetailOffset = 8'h18;
+  localparam logic [7:0] ChanRdWindowOffset = 8'h38;
+  localparam logic [7:0] ChanWrWindowOffset = 8'h40;
+  localparam logic [10:0] GlobScrubCtrlOffset = 11'h010;
+  localparam logic [10:0] GlobFaultStatusOffset = 11'h050;
+  localparam logic [10:0] GlobFaultEnableOffset = 11'h058;
+
+  // Naming rst_ni directly in a property beside the design's asynchronous
+  // flops makes the Verilator lint report it as both a synchronous and an
+  // asynchronous net.
+  logic                   reset_active;
+  logic                   accept;
+  logic                   response;
+  logic [            2:0] ck_chan;
+  logic [            7:0] ck_chan_offset;
+  logic [           10:0] ck_glob_offset;
+  logic [           15:0] ck_pool_reg;
+  logic                   ck_in_chan;
+  logic                   ck_in_glob;
+  logic                   ck_in_pool;
+  logic                   ck_chan_exists;
+  logic                   ck_cause_sel;
+  logic                   ck_cause_align;
+  logic                   ck_cause_chan_missing;
+  logic                   ck_cause_chan_offset;
+  logic                   ck_cause_glob_offset;
+  logic                   ck_cause_pool_range;
+  logic                   ck_cause_chan_readonly;
+  logic                   ck_cause_glob_readonly;
+  logic                   ck_cause_locked;
+  logic                   ck_cause_full;
+  logic                   ck_cause_any;
+  logic                   ck_window;
+  logic                   side_effect;
+  logic [MaxChannels-1:0] ck_lock_all;
+  logic [MaxChannels-1:0] ck_full_all;
+
+  assign reset_active = !rst_ni;
+  assign accept = wb_cyc_i && wb_stb_i && !wb_stall_o;
+  assign response = wb_ack_o || wb_err_o;
+
+  assign ck_in_chan = (wb_adr_i < GlobalPageBase);
+  assign ck_in_glob = (wb_adr_i >= GlobalPageBase) && (wb_adr_i < PoolWindowBase);
+  assign ck_in_pool = (wb_adr_i >= PoolWindowBase);
+  assign ck_chan = wb_adr_i[10:8];
+  assign ck_chan_offset = wb_adr_i[7:0];
+  assign ck_glob_offset = wb_adr_i[10:0];
+  assign ck_pool_reg = (wb_adr_i - PoolWindowBase) >> 3;
+  assign ck_lock_all = MaxChannels'(chk_fe_lock_i);
+  assign ck_full_all = MaxChannels'(fifo_fe_full_i);
+  assign ck_chan_exists = (32'(ck_chan) < CHANNELS);
+
+  assign ck_cause_sel = (wb_sel_i != 8'hFF);
+  assign ck_cause_align = (wb_adr_i[2:0] != 3'd0);
+  assign ck_cause_chan_missing = ck_in_chan && !ck_chan_exists;
+  assign ck_cause_chan_offset = ck_in_chan && (ck_chan_offset > ChanLastOffset);
+  assign ck_cause_glob_offset = ck_in_glob && (ck_glob_offset > GlobLastOffset);
+  assign ck_cause_pool_range = ck_in_pool && (32'(ck_pool_reg) >= NREG);
+  assign ck_cause_chan_readonly = wb_we_i && ck_in_chan &&
+      ((ck_chan_offset == ChanStatusOffset) || (ck_chan_offset == ChanErrDetailOffset) ||
+       (ck_chan_offset == ChanLastOffset));
+  assign ck_cause_glob_readonly = wb_we_i && ck_in_glob && (ck_glob_offset <= GlobLastOffset) &&
+      (ck_glob_offset != GlobScrubCtrlOffset) && (ck_glob_offset != GlobFaultStatusOffset) &&
+      (ck_glob_offset != GlobFaultEnableOffset);
+  assign ck_cause_locked = wb_we_i && ck_in_chan && ck_chan_exists &&
+      ((ck_chan_offset == ChanRdWindowOffset) || (ck_chan_offset == ChanWrWindowOffset)) &&
+      ck_lock_all[ck_chan];
+  assign ck_cause_full = wb_we_i && ck_in_chan && ck_chan_exists &&
+      (ck_chan_offset == ChanCmdHiOffset) && ck_full_all[ck_chan];
+  assign ck_cause_any = ck_cause_sel || ck_cause_align || ck_cause_chan_missing ||
+      ck_cause_chan_offset || ck_cause_glob_offset || ck_cause_pool_range ||
+      ck_cause_chan_readonly || ck_cause_glob_readonly || ck_cause_locked || ck_cause_full;
+  // A well-formed pool window access: it waits for the port and stalls.
+  assign ck_window = ck_in_pool && !ck_cause_any;
+
+  assign side_effect = (|fe_fifo_push_o) || (|fe_sched_resume_o) || (|fe_sched_flush_o) ||
+      (|fe_sched_clear_flags_o) || fe_chk_win_we_o || (|fe_chk_lock_set_o);
+
+  // ---------------------------------------------------------------------------
+  // Outstanding requests of the current bus cycle, and the window access
+  // ---------------------------------------------------------------------------
+  logic [1:0] outstanding_q;
+  logic       win_busy_q;
+  logic       win_granted_q;
+  logic       win_write_granted_q;
+  logic       win_dropped_q;
+  logic       win_end;
+  logic       win_rsp_bus;
+
+  assign win_rsp_bus = pool_fe_rsp_i.valid && (pool_fe_rsp_i.src == SRC_BUS);
+  // The access ends with its response on the bus, with CYC dropped before
+  // its grant, or (CYC dropped after the grant) once the pool has answered.
+  assign win_end = win_busy_q && (response || (!win_granted_q && !wb_cyc_i) ||
+      (win_granted_q && win_rsp_bus) || win_write_granted_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (!wb_cyc_i) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 2'(accept) - 2'(response);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_busy_q <= 1'b0;
+      win_granted_q <= 1'b0;
+      win_write_granted_q <= 1'b0;
+      win_dropped_q <= 1'b0;
+    end else begin
+      win_write_granted_q <= fe_arb_valid_o && arb_fe_grant_i && fe_arb_req_o.we;
+      if (accept && ck_window) begin
+        win_busy_q <= 1'b1;
+        win_granted_q <= 1'b0;
+        win_dropped_q <= 1'b0;
+      end else if (win_end) begin
+        win_busy_q <= 1'b0;
+        win_granted_q <= 1'b0;
+        win_dropped_q <= 1'b0;
+      end else begin
+        if (fe_arb_valid_o && arb_fe_grant_i) begin
+          win_granted_q <= 1'b1;
+        end
+        if (win_busy_q && !wb_cyc_i) begin
+          win_dropped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wishbone protocol
+  // ---------------------------------------------------------------------------
+  a_ack_err_exclusive :
+  assert property (@(posedge clk_i) disable iff (reset_active) !(wb_ack_o && wb_err_o));
+
+  a_response_in_cycle :
+  assert property (@(posedge clk_i) disable iff (reset_active) response |-> wb_cyc_i);
+
+  a_response_outstanding :
+  assert property (@(posedge clk_i) disable iff (reset_active) response |-> (outstanding_q != '0));
+
+  // Register accesses answer the next cycle and a window access stalls, so
+  // at most one request is ever outstanding and order holds by construction.
+  a_one_outstanding :
+  assert property (@(posedge clk_i) disable iff (reset_active) outstanding_q <= 2'd1);
+
+  a_register_answers_next_cycle :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      accept && !ck_window |=> response || !wb_cyc_i);
+
+  a_window_stalls :
+  assert property (@(posedge clk_i) disable iff (reset_active) accept && ck_window |=> wb_stall_o);
+
+  a_stall_only_while_pending :
+  assert property (@(posedge clk_i) disable iff (reset_active) wb_stall_o |-> win_busy_q);
+
+  a_pending_stalls :
+  assert property (@(posedge clk_i) disable iff (reset_active) win_busy_q |-> wb_stall_o);
+
+  a_stall_released_after_response :
+  assert property (@(posedge clk_i) disable iff (reset_active) response && wb_stall_o |=> !wb_stall_o);
+
+  // ---------------------------------------------------------------------------
+  // ERR rules: every refused request gets ERR and has no side effect
+  // ---------------------------------------------------------------------------
+  a_refused_gets_err :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_any |=> wb_err_o || !wb_cyc_i);
+
+  a_register_ok_gets_ack :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      accept && !ck_cause_any && !ck_in_pool |=> wb_ack_o || !wb_cyc_i);
+
+  a_side_effect_on_accept :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      side_effect |-> accept && wb_we_i && !ck_cause_any && !ck_in_pool);
+
+  a_push_not_full :
+  assert property (@(posedge clk_i) disable iff (reset_active) (fe_fifo_push_o & fifo_fe_full_i) == '0);
+
+  a_push_one_channel :
+  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(fe_fifo_push_o));
+
+  a_lock_set_one_channel :
+  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(fe_chk_lock_set_o));
+
+  // ---------------------------------------------------------------------------
+  // Pool window handshake
+  // ---------------------------------------------------------------------------
+  a_port_only_for_pending :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o |-> win_busy_q && !win_granted_q);
+
+  a_port_only_in_cycle :
+  assert property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o |-> wb_cyc_i);
+
+  a_port_write_not_in_range :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o && fe_arb_req_o.we |-> !chk_fe_query_hit_i);
+
+  a_query_is_pending_address :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q |-> fe_chk_query_addr_o == fe_arb_req_o.addr);
+
+  a_port_request_stable :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o && !arb_fe_grant_i |=> $stable(
+      fe_arb_req_o
+  ));
+
+  // The request is withdrawn only by a refusal (answered ERR) or by CYC.
+  a_port_request_held :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o && !arb_fe_grant_i |=>
+      fe_arb_valid_o || !wb_cyc_i || (fe_arb_req_o.we && chk_fe_query_hit_i));
+
+  a_refused_window_write_err :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && !win_granted_q && !response && wb_cyc_i && fe_arb_req_o.we && chk_fe_query_hit_i
+      |=> wb_err_o || !wb_cyc_i);
+
+  a_window_write_ack_after_grant :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o && arb_fe_grant_i && fe_arb_req_o.we |=> wb_ack_o || !wb_cyc_i);
+
+  a_window_read_answer :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && win_granted_q && !win_dropped_q && wb_cyc_i && win_rsp_bus |->
+      (pool_fe_rsp_i.uncorrectable ? wb_err_o :
+       (wb_ack_o && (wb_dat_o == pool_fe_rsp_i.data))));
+
+  a_window_dropped_silent :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && win_dropped_q |-> !response);
+
+  // ---------------------------------------------------------------------------
+  // Covers: each ERR case of the address map, and the window's paths
+  // ---------------------------------------------------------------------------
+  c_wb_err_sel :
+  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_sel ##1 wb_err_o);
+
+  c_wb_err_align :
+  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_align ##1 wb_err_o);
+
+  c_wb_err_chan_missing :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_chan_missing ##1 wb_err_o);
+
+  c_wb_err_chan_offset :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_chan_offset ##1 wb_err_o);
+
+  c_wb_err_glob_offset :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_glob_offset ##1 wb_err_o);
+
+  c_wb_err_pool_range :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_pool_range ##1 wb_err_o);
+
+  c_wb_err_chan_readonly :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_chan_readonly ##1 wb_err_o);
+
+  c_wb_err_glob_readonly :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_cause_glob_readonly ##1 wb_err_o);
+
+  c_wb_err_locked :
+  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_locked ##1 wb_err_o);
+
+  c_wb_err_full :
+  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_full ##1 wb_err_o);
+
+  c_wb_err_window_write_in_range :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && !win_granted_q && !response && wb_cyc_i && fe_arb_req_o.we && chk_fe_query_hit_i
+      ##1 wb_err_o);
+
+  c_wb_err_window_read_uncorrectable :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && win_rsp_bus && pool_fe_rsp_i.uncorrectable && wb_err_o);
+
+  c_window_read_ack :
+  cover property (@(posedge clk_i) disable iff (reset_active) win_busy_q && win_rsp_bus && wb_ack_o);
+
+  c_window_write_ack :
+  cover property (@(posedge clk_i) disable iff (reset_active) win_write_granted_q && wb_ack_o);
+
+  c_window_abandoned_before_grant :
+  cover property (@(posedge clk_i) disable iff (reset_active) win_busy_q && !win_granted_q && !wb_cyc_i);
+
+  c_window_abandoned_after_grant :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && win_dropped_q && win_rsp_bus);
+
+  c_window_waits_for_port :
+  cover property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o && !arb_fe_grant_i);
+
+  c_window_waits_for_init :
+  cover property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o && !init_done_i);
+
+  c_push :
+  cover property (@(posedge clk_i) disable iff (reset_active) |fe_fifo_push_o);
+
+  c_back_to_back :
+  cover property (@(posedge clk_i) disable iff (reset_active) accept ##1 accept && response);
+
+  // Response fields no property here looks at.
+  logic unused_rsp_fields;
+  assign unused_rsp_fields = ^{pool_fe_rsp_i.addr, pool_fe_rsp_i.tag, pool_fe_rsp_i.codeword,
+                               pool_fe_rsp_i.corrected, pool_fe_rsp_i.syndrome,
+                               pool_fe_rsp_i.stale};
+
+endmodule
+
+bind iv_frontend iv_frontend_checker #(
+    .CHANNELS(CHANNELS),
+    .NREG    (NREG)
+) u_iv_frontend_checker (.*);
