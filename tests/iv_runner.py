@@ -7,7 +7,7 @@ import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
 TESTS = ROOT / "tests"
@@ -56,8 +56,12 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
             *build_args,
         ],
     )
+    # cocotb's runner hands the caller's sys.path to the simulator's Python.
+    for path in (str(TESTS), str(module_dir)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
     env_path = os.pathsep.join([str(module_dir), str(TESTS), os.environ.get("PYTHONPATH", "")])
-    runner.test(
+    results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         build_dir=str(build_dir),
@@ -67,6 +71,10 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         extra_env={"PYTHONPATH": env_path},
     )
+    # A run that executed no test, or lost its results, is a failure.
+    num_tests, num_failed = get_results(results)
+    if num_tests == 0 or num_failed:
+        raise AssertionError(f"{name}: {num_failed} of {num_tests} cocotb tests failed")
 
 
 if __name__ == "__main__":

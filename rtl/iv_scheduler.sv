@@ -1,0 +1,486 @@
+// Scheduler: start arbitration, slice round-robin, per-channel saved progress,
+// status and retirement. Every state bit lives in a TMR register and all logic
+// reads the voted values.
+module iv_scheduler
+  import iv_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 8,
+    parameter int unsigned NREG = 512,
+    parameter int unsigned SLICE = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Command FIFOs
+    input  logic [CHANNELS-1:0] fifo_sched_head_valid_i,
+    input  cmd_t                fifo_sched_head_i        [CHANNELS],
+    input  logic [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
+    output logic [CHANNELS-1:0] sched_fifo_pop_o,
+    output logic [CHANNELS-1:0] sched_fifo_flush_o,
+
+    // Group checker: candidate, active commands, verdict
+    output logic                        sched_chk_valid_o,
+    output logic         [   ChanW-1:0] sched_chk_chan_o,
+    output cmd_t                        sched_chk_cmd_o,
+    output logic                        sched_chk_ecc_err_o,
+    output logic         [CHANNELS-1:0] sched_chk_active_o,
+    output cmd_ranges_t                 sched_chk_ranges_o [CHANNELS],
+    input  chk_verdict_e                chk_sched_verdict_i,
+    input  err_e                        chk_sched_err_i,
+    input  cmd_info_t                   chk_sched_info_i,
+    input  cmd_ranges_t                 chk_sched_ranges_i,
+
+    // Access sequencer
+    output logic                      sched_seq_ctx_valid_o,
+    output slice_ctx_t                sched_seq_ctx_o,
+    input  logic                      seq_sched_ctx_ready_i,
+    input  logic                      seq_sched_rpt_valid_i,
+    input  slice_rpt_t                seq_sched_rpt_i,
+    output logic       [CHANNELS-1:0] sched_seq_abort_o,
+
+    // Lane datapath
+    output cmd_info_t             sched_dp_info_o       [CHANNELS],
+    input  logic                  dp_sched_abort_valid_i,
+    input  logic      [ChanW-1:0] dp_sched_abort_chan_i,
+
+    // Write queue
+    input logic             wq_sched_retire_valid_i,
+    input logic [ChanW-1:0] wq_sched_retire_chan_i,
+    input logic             wq_sched_retire_aborted_i,
+    input logic             wq_sched_write_valid_i,
+    input logic [ChanW-1:0] wq_sched_write_chan_i,
+
+    // Front end
+    input  logic         [CHANNELS-1:0] fe_sched_resume_i,
+    input  logic         [CHANNELS-1:0] fe_sched_flush_i,
+    input  logic         [CHANNELS-1:0] fe_sched_clear_flags_i,
+    output chan_status_t                sched_fe_status_o     [CHANNELS],
+    output logic         [CHANNELS-1:0] sched_fe_done_o,
+    output logic         [CHANNELS-1:0] sched_fe_error_o,
+    output logic         [CHANNELS-1:0] sched_fe_flag_o,
+
+    input  logic init_done_i,
+    output logic tmr_mismatch_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MaxSlice = 64;
+  // Index width of the per-channel arrays; picks never exceed CHANNELS-1.
+  localparam int unsigned ChanIdxW = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+
+  if (CHANNELS < 1 || CHANNELS > MaxChannels) begin : gen_bad_channels
+    $error("iv_scheduler: CHANNELS must be 1 to 8");
+  end
+  if (SLICE < 1 || SLICE > MaxSlice) begin : gen_bad_slice
+    $error("iv_scheduler: SLICE must be 1 to 64");
+  end
+  if (NREG != 256 && NREG != 512 && NREG != 1024) begin : gen_bad_nreg
+    $error("iv_scheduler: NREG must be 256, 512 or 1024");
+  end
+
+  // ---------------------------------------------------------------------------
+  // State types
+  // ---------------------------------------------------------------------------
+  // Decoded command of a channel, loaded when it starts.
+  typedef struct packed {
+    cmd_info_t   info;
+    cmd_ranges_t ranges;
+  } chan_cmd_t;
+
+  // Control state and progress of a channel.
+  typedef struct packed {
+    chan_state_e      state;
+    logic [StepW-1:0] next_step;
+    logic [StepW-1:0] written;
+    logic             all_issued;
+    logic             in_seq;       // a context of this channel is in the sequencer
+    logic [TagW-1:0]  tag;
+    err_e             err_code;
+    logic [TagW-1:0]  err_tag;
+    logic [StepW-1:0] err_written;
+    logic [FlagW-1:0] flags;
+  } chan_ctl_t;
+
+  // Start candidate: the head command of one channel, checked next cycle.
+  typedef struct packed {
+    logic [ChanW-1:0] chan;
+    cmd_t             cmd;
+    logic             ecc_err;
+  } cand_t;
+
+  // Registered one-cycle events to the front end.
+  typedef struct packed {
+    logic [CHANNELS-1:0] flag;
+    logic [CHANNELS-1:0] error;
+    logic [CHANNELS-1:0] done;
+  } fe_event_t;
+
+  typedef struct packed {
+    logic             found;
+    logic [ChanW-1:0] chan;
+  } rr_pick_t;
+
+  // First requesting channel at or after the pointer, wrapping at CHANNELS.
+  function automatic rr_pick_t rr_pick(input logic [CHANNELS-1:0] request,
+                                       input logic [ChanW-1:0] pointer);
+    rr_pick_t pick;
+    logic [ChanW:0] index;
+    logic [MaxChannels-1:0] request_all;
+    // Widened so that a channel number indexes it for any CHANNELS.
+    request_all = MaxChannels'(request);
+    pick = '0;
+    // Highest offset first so that the nearest request is the one kept.
+    for (int offset = CHANNELS - 1; offset >= 0; offset--) begin
+      index = {1'b0, pointer} + (ChanW + 1)'(offset);
+      if (index >= (ChanW + 1)'(CHANNELS)) begin
+        index = index - (ChanW + 1)'(CHANNELS);
+      end
+      if (request_all[index[ChanW-1:0]]) begin
+        pick.found = 1'b1;
+        pick.chan  = index[ChanW-1:0];
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [ChanW-1:0] next_chan(input logic [ChanW-1:0] chan);
+    logic [ChanW-1:0] following;
+    if (chan == ChanW'(CHANNELS - 1)) begin
+      following = '0;
+    end else begin
+      following = chan + 1'b1;
+    end
+    return following;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers (voted outputs) and their next values
+  // ---------------------------------------------------------------------------
+  chan_ctl_t                  chan_ctl_q          [CHANNELS];
+  chan_cmd_t                  chan_cmd_q          [CHANNELS];
+  logic                       cand_valid_q;
+  logic                       cand_valid_d;
+  cand_t                      cand_q;
+  cand_t                      cand_d;
+  logic        [   ChanW-1:0] start_ptr_q;
+  logic        [   ChanW-1:0] start_ptr_d;
+  logic        [   ChanW-1:0] slice_ptr_q;
+  logic        [   ChanW-1:0] slice_ptr_d;
+  logic                       slice_ptr_en;
+  fe_event_t                  fe_event_q;
+  fe_event_t                  fe_event_d;
+
+  // Per-channel views, also observed by the bound checker.
+  chan_state_e                chan_state_q        [CHANNELS];
+  logic        [CHANNELS-1:0] chan_in_seq_q;
+  logic        [CHANNELS-1:0] chan_all_issued_q;
+
+  logic        [CHANNELS-1:0] start_request;
+  logic        [CHANNELS-1:0] slice_request;
+  rr_pick_t                   start_pick;
+  rr_pick_t                   slice_pick;
+  logic                       ctx_handshake;
+
+  logic        [CHANNELS-1:0] chan_ctl_mismatch;
+  logic        [CHANNELS-1:0] chan_cmd_mismatch;
+  logic                       cand_valid_mismatch;
+  logic                       cand_mismatch;
+  logic                       start_ptr_mismatch;
+  logic                       slice_ptr_mismatch;
+  logic                       fe_event_mismatch;
+
+  // ---------------------------------------------------------------------------
+  // Start arbitration: one candidate a cycle among channels whose head has not
+  // started. An idle channel with a head counts, so a pushed command becomes a
+  // candidate in the cycle it is visible. The channel under check this cycle is
+  // skipped: its verdict is applied now and it may no longer be waiting. A
+  // channel whose previous context is still in the sequencer is skipped too,
+  // so a late progress report can never land on the next command.
+  // ---------------------------------------------------------------------------
+  assign start_pick  = rr_pick(start_request, start_ptr_q);
+  assign start_ptr_d = next_chan(start_pick.chan);
+
+  always_comb begin
+    cand_valid_d = init_done_i && start_pick.found;
+    cand_d.chan = start_pick.chan;
+    cand_d.cmd = fifo_sched_head_i[start_pick.chan[ChanIdxW-1:0]];
+    cand_d.ecc_err = fifo_sched_head_ecc_err_i[start_pick.chan[ChanIdxW-1:0]];
+  end
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_cand_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (cand_valid_d),
+      .q_o       (cand_valid_q),
+      .mismatch_o(cand_valid_mismatch)
+  );
+
+  iv_tmr_reg #(
+      .WIDTH($bits(cand_t))
+  ) u_cand (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (cand_valid_d),
+      .d_i       (cand_d),
+      .q_o       (cand_q),
+      .mismatch_o(cand_mismatch)
+  );
+
+  iv_tmr_reg #(
+      .WIDTH(ChanW)
+  ) u_start_ptr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (cand_valid_d),
+      .d_i       (start_ptr_d),
+      .q_o       (start_ptr_q),
+      .mismatch_o(start_ptr_mismatch)
+  );
+
+  assign sched_chk_valid_o   = cand_valid_q;
+  assign sched_chk_chan_o    = cand_q.chan;
+  assign sched_chk_cmd_o     = cand_q.cmd;
+  assign sched_chk_ecc_err_o = cand_q.ecc_err;
+
+  // ---------------------------------------------------------------------------
+  // Slice offer: round-robin among active channels with steps left and no
+  // context in the sequencer. The offer comes from registered state only. While
+  // an offer waits the pointer stays on the offered channel, so the context
+  // holds still until the preload slot frees; on acceptance it moves past it.
+  // ---------------------------------------------------------------------------
+  assign slice_pick          = rr_pick(slice_request, slice_ptr_q);
+  assign ctx_handshake       = slice_pick.found && seq_sched_ctx_ready_i;
+  assign slice_ptr_en        = slice_pick.found;
+  assign slice_ptr_d         = seq_sched_ctx_ready_i ? next_chan(slice_pick.chan) : slice_pick.chan;
+
+  always_comb begin
+    sched_seq_ctx_valid_o     = slice_pick.found;
+    sched_seq_ctx_o.chan      = slice_pick.chan;
+    sched_seq_ctx_o.info      = chan_cmd_q[slice_pick.chan[ChanIdxW-1:0]].info;
+    sched_seq_ctx_o.next_step = chan_ctl_q[slice_pick.chan[ChanIdxW-1:0]].next_step;
+  end
+
+  iv_tmr_reg #(
+      .WIDTH(ChanW)
+  ) u_slice_ptr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (slice_ptr_en),
+      .d_i       (slice_ptr_d),
+      .q_o       (slice_ptr_q),
+      .mismatch_o(slice_ptr_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Per-channel state
+  // ---------------------------------------------------------------------------
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_chan
+    localparam logic [ChanW-1:0] ChanId = ChanW'(chan_idx);
+
+    chan_ctl_t             ctl_d;
+    logic                  ctl_en;
+    logic                  cmd_en;
+    logic                  verdict_hit;
+    logic                  start_hit;
+    logic                  reject_hit;
+    logic                  zero_done;
+    logic                  ctx_hit;
+    logic                  rpt_hit;
+    logic                  abort_hit;
+    logic                  write_hit;
+    logic                  retire_hit;
+    logic                  retire_ok;
+    logic                  retire_abort;
+    logic                  halt_flush;
+    logic                  halt_resume;
+    logic                  running;
+    logic      [StepW-1:0] written_now;
+    logic      [FlagW-1:0] flag_set;
+    logic      [FlagW-1:0] flags_d;
+
+    assign running = (chan_state_q[chan_idx] == CH_ACTIVE) ||
+                     (chan_state_q[chan_idx] == CH_ABORTING);
+
+    // The verdict counts only while the channel still waits for it.
+    assign verdict_hit = cand_valid_q && (cand_q.chan == ChanId) &&
+                         (chan_state_q[chan_idx] == CH_WAITING);
+    assign start_hit = verdict_hit && (chk_sched_verdict_i == CHK_START);
+    assign reject_hit = verdict_hit && (chk_sched_verdict_i == CHK_REJECT);
+    assign zero_done = start_hit && (chk_sched_info_i.nsteps == '0);
+
+    assign ctx_hit = ctx_handshake && (slice_pick.chan == ChanId);
+    assign rpt_hit = seq_sched_rpt_valid_i && (seq_sched_rpt_i.chan == ChanId);
+    assign abort_hit = dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId) &&
+                       (chan_state_q[chan_idx] == CH_ACTIVE);
+    assign write_hit = wq_sched_write_valid_i && (wq_sched_write_chan_i == ChanId) && running;
+    assign retire_hit = wq_sched_retire_valid_i && (wq_sched_retire_chan_i == ChanId) && running;
+    assign retire_ok = retire_hit && !wq_sched_retire_aborted_i;
+    assign retire_abort = retire_hit && wq_sched_retire_aborted_i;
+
+    // FLUSH takes precedence over RESUME: both leave the channel idle.
+    assign halt_flush = fe_sched_flush_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
+    assign halt_resume = fe_sched_resume_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
+
+    // The write leaving the queue in the retire cycle still counts.
+    assign written_now = chan_ctl_q[chan_idx].written + StepW'(write_hit);
+
+    // Sticky flags have no source until the gather/scatter unit exists.
+    assign flag_set = '0;
+    assign flags_d = (chan_ctl_q[chan_idx].flags | flag_set) &
+                     ~{FlagW{fe_sched_clear_flags_i[chan_idx]}};
+
+    assign start_request[chan_idx] = fifo_sched_head_valid_i[chan_idx] &&
+                                     ((chan_state_q[chan_idx] == CH_IDLE) ||
+                                      (chan_state_q[chan_idx] == CH_WAITING)) &&
+                                     !chan_in_seq_q[chan_idx] &&
+                                     !(cand_valid_q && (cand_q.chan == ChanId));
+    assign slice_request[chan_idx] = (chan_state_q[chan_idx] == CH_ACTIVE) &&
+                                     !chan_in_seq_q[chan_idx] &&
+                                     !chan_all_issued_q[chan_idx];
+
+    always_comb begin
+      ctl_d = chan_ctl_q[chan_idx];
+      ctl_d.flags = flags_d;
+      ctl_d.written = written_now;
+
+      // Sequencer bookkeeping: a report returns the context of this channel.
+      if (ctx_hit) begin
+        ctl_d.in_seq = 1'b1;
+      end
+      if (rpt_hit) begin
+        ctl_d.in_seq = 1'b0;
+        if (chan_state_q[chan_idx] == CH_ACTIVE) begin
+          ctl_d.next_step  = seq_sched_rpt_i.next_step;
+          ctl_d.all_issued = seq_sched_rpt_i.all_issued;
+        end
+      end
+
+      unique case (chan_state_q[chan_idx])
+        CH_IDLE: begin
+          if (fifo_sched_head_valid_i[chan_idx]) begin
+            ctl_d.state = CH_WAITING;
+          end
+        end
+        CH_WAITING: begin
+          if (start_hit) begin
+            ctl_d.tag        = cand_q.cmd.tag;
+            ctl_d.next_step  = '0;
+            ctl_d.written    = '0;
+            ctl_d.all_issued = 1'b0;
+            // A zero count retires at once, with no pool access.
+            ctl_d.state      = zero_done ? CH_IDLE : CH_ACTIVE;
+          end else if (reject_hit) begin
+            ctl_d.tag         = cand_q.cmd.tag;
+            ctl_d.err_code    = chk_sched_err_i;
+            ctl_d.err_tag     = cand_q.cmd.tag;
+            ctl_d.err_written = '0;
+            ctl_d.state       = CH_HALTED;
+          end else if (!fifo_sched_head_valid_i[chan_idx]) begin
+            ctl_d.state = CH_IDLE;
+          end
+        end
+        CH_ACTIVE, CH_ABORTING: begin
+          if (retire_abort) begin
+            ctl_d.err_code    = ERR_UNCORRECTABLE;
+            ctl_d.err_tag     = chan_ctl_q[chan_idx].tag;
+            ctl_d.err_written = written_now;
+            ctl_d.state       = CH_HALTED;
+          end else if (retire_ok) begin
+            // The next head, if any, is visible after the pop: idle for a cycle.
+            ctl_d.state = CH_IDLE;
+          end else if (abort_hit) begin
+            ctl_d.state = CH_ABORTING;
+          end
+        end
+        CH_HALTED: begin
+          if (halt_flush || halt_resume) begin
+            ctl_d.state = CH_IDLE;
+          end
+        end
+        default: begin
+          ctl_d.state = CH_IDLE;
+        end
+      endcase
+    end
+
+    assign ctl_en = ctx_hit || rpt_hit || write_hit || fe_sched_clear_flags_i[chan_idx] ||
+                    (|flag_set) || (ctl_d.state != chan_state_q[chan_idx]) ||
+                    start_hit || reject_hit || retire_hit;
+    assign cmd_en = start_hit;
+
+    iv_tmr_reg #(
+        .WIDTH($bits(chan_ctl_t))
+    ) u_ctl (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (ctl_en),
+        .d_i       (ctl_d),
+        .q_o       (chan_ctl_q[chan_idx]),
+        .mismatch_o(chan_ctl_mismatch[chan_idx])
+    );
+
+    iv_tmr_reg #(
+        .WIDTH($bits(chan_cmd_t))
+    ) u_cmd (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (cmd_en),
+        .d_i       ({chk_sched_info_i, chk_sched_ranges_i}),
+        .q_o       (chan_cmd_q[chan_idx]),
+        .mismatch_o(chan_cmd_mismatch[chan_idx])
+    );
+
+    assign sched_fifo_pop_o[chan_idx] = reject_hit || zero_done || retire_hit;
+    assign sched_fifo_flush_o[chan_idx] = halt_flush;
+
+    assign fe_event_d.done[chan_idx] = zero_done || retire_ok;
+    assign fe_event_d.error[chan_idx] = reject_hit || retire_abort;
+    assign fe_event_d.flag[chan_idx] = |(flags_d & ~chan_ctl_q[chan_idx].flags);
+
+    assign sched_chk_active_o[chan_idx] = running;
+    assign sched_chk_ranges_o[chan_idx] = chan_cmd_q[chan_idx].ranges;
+    assign sched_seq_abort_o[chan_idx] = (chan_state_q[chan_idx] == CH_ABORTING);
+    assign sched_dp_info_o[chan_idx] = chan_cmd_q[chan_idx].info;
+
+    assign sched_fe_status_o[chan_idx].state = chan_ctl_q[chan_idx].state;
+    assign sched_fe_status_o[chan_idx].err_code = chan_ctl_q[chan_idx].err_code;
+    assign sched_fe_status_o[chan_idx].err_tag = chan_ctl_q[chan_idx].err_tag;
+    assign sched_fe_status_o[chan_idx].err_written = chan_ctl_q[chan_idx].err_written;
+    assign sched_fe_status_o[chan_idx].tag = chan_ctl_q[chan_idx].tag;
+    assign sched_fe_status_o[chan_idx].next_step = chan_ctl_q[chan_idx].next_step;
+    assign sched_fe_status_o[chan_idx].written = chan_ctl_q[chan_idx].written;
+    assign sched_fe_status_o[chan_idx].flags = chan_ctl_q[chan_idx].flags;
+
+    assign chan_state_q[chan_idx] = chan_ctl_q[chan_idx].state;
+    assign chan_in_seq_q[chan_idx] = chan_ctl_q[chan_idx].in_seq;
+    assign chan_all_issued_q[chan_idx] = chan_ctl_q[chan_idx].all_issued;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Front-end events and mismatch
+  // ---------------------------------------------------------------------------
+  iv_tmr_reg #(
+      .WIDTH($bits(fe_event_t))
+  ) u_fe_event (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (fe_event_d),
+      .q_o       (fe_event_q),
+      .mismatch_o(fe_event_mismatch)
+  );
+
+  assign sched_fe_done_o = fe_event_q.done;
+  assign sched_fe_error_o = fe_event_q.error;
+  assign sched_fe_flag_o = fe_event_q.flag;
+
+  assign tmr_mismatch_o = (|chan_ctl_mismatch) || (|chan_cmd_mismatch) || cand_valid_mismatch ||
+                          cand_mismatch || start_ptr_mismatch || slice_ptr_mismatch ||
+                          fe_event_mismatch;
+
+endmodule

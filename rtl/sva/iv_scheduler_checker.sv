@@ -1,0 +1,398 @@
+// Bound assertions of iv_scheduler: active commands never conflict, a started
+// command never falls back to waiting, at most one context per channel in the
+// sequencer, FIFO pops only on retirement or rejection; covers of the events.
+module iv_scheduler_checker
+  import iv_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 8
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        init_done_i,
+    input logic         [CHANNELS-1:0] fifo_sched_head_valid_i,
+    input cmd_t                        fifo_sched_head_i        [CHANNELS],
+    input logic         [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
+    input logic         [CHANNELS-1:0] sched_fifo_pop_o,
+    input logic         [CHANNELS-1:0] sched_fifo_flush_o,
+    input logic                        sched_chk_valid_o,
+    input logic         [   ChanW-1:0] sched_chk_chan_o,
+    input cmd_t                        sched_chk_cmd_o,
+    input logic                        sched_chk_ecc_err_o,
+    input err_e                        chk_sched_err_i,
+    input chk_verdict_e                chk_sched_verdict_i,
+    input cmd_info_t                   chk_sched_info_i,
+    input logic         [CHANNELS-1:0] sched_chk_active_o,
+    input cmd_ranges_t                 sched_chk_ranges_o       [CHANNELS],
+    input logic                        sched_seq_ctx_valid_o,
+    input slice_ctx_t                  sched_seq_ctx_o,
+    input logic                        seq_sched_ctx_ready_i,
+    input logic                        seq_sched_rpt_valid_i,
+    input slice_rpt_t                  seq_sched_rpt_i,
+    input logic                        dp_sched_abort_valid_i,
+    input logic         [   ChanW-1:0] dp_sched_abort_chan_i,
+    input logic                        wq_sched_retire_valid_i,
+    input logic         [   ChanW-1:0] wq_sched_retire_chan_i,
+    input logic                        wq_sched_retire_aborted_i,
+    input logic                        wq_sched_write_valid_i,
+    input logic         [   ChanW-1:0] wq_sched_write_chan_i,
+    input logic         [CHANNELS-1:0] fe_sched_resume_i,
+    input logic         [CHANNELS-1:0] fe_sched_flush_i,
+    input logic         [CHANNELS-1:0] sched_fe_done_o,
+    input logic         [CHANNELS-1:0] sched_fe_error_o,
+    input cmd_info_t                   sched_dp_info_o          [CHANNELS],
+    input chan_status_t                sched_fe_status_o        [CHANNELS],
+    input chan_state_e                 chan_state_q             [CHANNELS],
+    input logic         [CHANNELS-1:0] chan_in_seq_q,
+    input logic         [CHANNELS-1:0] chan_all_issued_q
+);
+
+  function automatic logic ranges_overlap(input range_t range_a, input range_t range_b);
+    return range_a.valid && range_b.valid && (range_a.head <= range_b.tail) &&
+        (range_b.head <= range_a.tail);
+  endfunction
+
+  // The hazard rule: neither destination overlaps any used range of the other
+  // command, and no source of one overlaps the destination of the other.
+  function automatic logic cmds_conflict(input cmd_ranges_t cmd_a, input cmd_ranges_t cmd_b);
+    return ranges_overlap(cmd_a.vd, cmd_b.vd) || ranges_overlap(cmd_a.vd, cmd_b.vs1) ||
+        ranges_overlap(cmd_a.vd, cmd_b.vs2) || ranges_overlap(cmd_b.vd, cmd_a.vs1) ||
+        ranges_overlap(cmd_b.vd, cmd_a.vs2);
+  endfunction
+
+  // Checks run once a reset has been seen: Verilator can fire a clock edge at
+  // time zero on random initial values, before the bench drives a reset. The
+  // wide key makes a random initial value that looks armed vanishingly rare.
+  localparam logic [31:0] ArmKey = 32'h5C4E_D0A1;
+  logic [31:0] arm_q;
+  logic        checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q <= ArmKey;
+    end else begin
+      arm_q <= arm_q;
+    end
+  end
+
+  assign checks_off = !rst_ni || (arm_q != ArmKey);
+
+  // Per-channel views as packed module-level vectors: Verilator mis-evaluates
+  // temporal properties on generate-local signals and unpacked-array elements.
+  logic                                         ctx_handshake;
+  logic                                         verdict_live;
+  chan_state_e  [   CHANNELS-1:0]               state_now;
+  cmd_info_t    [   CHANNELS-1:0]               info_now;
+  cmd_t         [   CHANNELS-1:0]               head_now;
+  chan_status_t [   CHANNELS-1:0]               status_now;
+  logic         [   CHANNELS-1:0]               running;
+  logic         [   CHANNELS-1:0]               verdict_hit;
+  logic         [   CHANNELS-1:0]               start_hit;
+  logic         [   CHANNELS-1:0]               reject_hit;
+  logic         [   CHANNELS-1:0]               ctx_hit;
+  logic         [   CHANNELS-1:0]               rpt_hit;
+  logic         [   CHANNELS-1:0]               write_hit;
+  logic         [   CHANNELS-1:0]               retire_hit;
+  logic         [   CHANNELS-1:0]               abort_hit;
+  logic         [   CHANNELS-1:0]               resume_hit;
+  logic         [   CHANNELS-1:0][   StepW-1:0] written_with_event;
+  logic         [   CHANNELS-1:0][CHANNELS-1:0] pair_conflict;
+  logic         [   CHANNELS-1:0]               slice_seen_q;
+  // Widened so that a channel number indexes them for any CHANNELS.
+  logic         [MaxChannels-1:0]               in_seq_all;
+  logic         [MaxChannels-1:0]               all_issued_all;
+
+  // Values of the previous cycle, for properties that compare across an edge.
+  logic                                         init_done_prev_q;
+  logic         [   CHANNELS-1:0]               in_seq_prev_q;
+  cmd_info_t                                    chk_info_prev_q;
+  err_e                                         chk_err_prev_q;
+  logic         [       TagW-1:0]               cand_tag_prev_q;
+  logic         [      StepW-1:0]               rpt_next_step_prev_q;
+  logic                                         rpt_all_issued_prev_q;
+  slice_ctx_t                                   ctx_prev_q;
+  cmd_info_t    [   CHANNELS-1:0]               info_prev_q;
+  logic         [   CHANNELS-1:0][   StepW-1:0] written_with_event_prev_q;
+  logic         [   CHANNELS-1:0][    TagW-1:0] tag_prev_q;
+
+  assign ctx_handshake = sched_seq_ctx_valid_o && seq_sched_ctx_ready_i;
+  assign in_seq_all = MaxChannels'(chan_in_seq_q);
+  assign all_issued_all = MaxChannels'(chan_all_issued_q);
+  assign verdict_live = sched_chk_valid_o && (32'(sched_chk_chan_o) < CHANNELS) &&
+      (state_now[sched_chk_chan_o] == CH_WAITING);
+
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_view
+    localparam logic [ChanW-1:0] ChanId = ChanW'(chan_idx);
+
+    assign state_now[chan_idx] = chan_state_q[chan_idx];
+    assign info_now[chan_idx] = sched_dp_info_o[chan_idx];
+    assign head_now[chan_idx] = fifo_sched_head_i[chan_idx];
+    assign status_now[chan_idx] = sched_fe_status_o[chan_idx];
+    assign running[chan_idx] = (chan_state_q[chan_idx] == CH_ACTIVE) ||
+        (chan_state_q[chan_idx] == CH_ABORTING);
+    assign verdict_hit[chan_idx] = verdict_live && (sched_chk_chan_o == ChanId);
+    assign start_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_START);
+    assign reject_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_REJECT);
+    assign ctx_hit[chan_idx] = ctx_handshake && (sched_seq_ctx_o.chan == ChanId);
+    assign rpt_hit[chan_idx] = seq_sched_rpt_valid_i && (seq_sched_rpt_i.chan == ChanId);
+    assign write_hit[chan_idx] = wq_sched_write_valid_i && (wq_sched_write_chan_i == ChanId);
+    assign abort_hit[chan_idx] = dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId);
+    assign retire_hit[chan_idx] = wq_sched_retire_valid_i && (wq_sched_retire_chan_i == ChanId);
+    assign resume_hit[chan_idx] = (chan_state_q[chan_idx] == CH_HALTED) &&
+        fe_sched_resume_i[chan_idx] && !fe_sched_flush_i[chan_idx];
+    assign written_with_event[chan_idx] = status_now[chan_idx].written +
+        StepW'(write_hit[chan_idx]);
+
+    for (genvar other_idx = 0; other_idx < CHANNELS; other_idx++) begin : gen_pair
+      assign pair_conflict[chan_idx][other_idx] = (other_idx > chan_idx) &&
+          sched_chk_active_o[chan_idx] && sched_chk_active_o[other_idx] &&
+          cmds_conflict(
+          sched_chk_ranges_o[chan_idx], sched_chk_ranges_o[other_idx]
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    init_done_prev_q          <= init_done_i;
+    in_seq_prev_q             <= chan_in_seq_q;
+    chk_info_prev_q           <= chk_sched_info_i;
+    chk_err_prev_q            <= chk_sched_err_i;
+    cand_tag_prev_q           <= sched_chk_cmd_o.tag;
+    rpt_next_step_prev_q      <= seq_sched_rpt_i.next_step;
+    rpt_all_issued_prev_q     <= seq_sched_rpt_i.all_issued;
+    ctx_prev_q                <= sched_seq_ctx_o;
+    info_prev_q               <= info_now;
+    written_with_event_prev_q <= written_with_event;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      tag_prev_q[chan] <= status_now[chan].tag;
+    end
+  end
+
+  // Channels that have had a slice since reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_seen_q <= '0;
+    end else begin
+      slice_seen_q <= slice_seen_q | ctx_hit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Whole-scheduler properties
+  // ---------------------------------------------------------------------------
+  // A candidate is only ever a channel waiting for its verdict.
+  a_cand_waiting :
+  assert property (@(posedge clk_i) disable iff (checks_off) sched_chk_valid_o |-> verdict_live);
+
+  // No command starts before the pool is zeroized.
+  a_cand_after_init :
+  assert property (@(posedge clk_i) disable iff (checks_off) sched_chk_valid_o |-> init_done_prev_q);
+
+  // At most one channel enters the sequencer a cycle, through the handshake.
+  a_one_context :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+      chan_in_seq_q & ~in_seq_prev_q
+  ));
+
+  // An offered context is an active channel with steps left, not in the
+  // sequencer.
+  a_offer_eligible :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seq_ctx_valid_o |-> (32'(sched_seq_ctx_o.chan) < CHANNELS) &&
+      !in_seq_all[sched_seq_ctx_o.chan] && !all_issued_all[sched_seq_ctx_o.chan] &&
+      (state_now[sched_seq_ctx_o.chan] == CH_ACTIVE));
+
+  // A waiting offer holds still unless its channel aborts meanwhile.
+  a_offer_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_seq_ctx_valid_o && !seq_sched_ctx_ready_i &&
+      !(dp_sched_abort_valid_i && (dp_sched_abort_chan_i == sched_seq_ctx_o.chan)) |=>
+      sched_seq_ctx_valid_o && (sched_seq_ctx_o == ctx_prev_q));
+
+  // The sequencer reports only channels whose context it holds.
+  a_report_in_seq :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      seq_sched_rpt_valid_i |-> (32'(seq_sched_rpt_i.chan) < CHANNELS) &&
+      in_seq_all[seq_sched_rpt_i.chan]);
+
+  // ---------------------------------------------------------------------------
+  // Per-channel properties
+  // ---------------------------------------------------------------------------
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_chan
+    // No two active commands conflict.
+    a_no_conflict :
+    assert property (@(posedge clk_i) disable iff (checks_off) pair_conflict[chan_idx] == '0);
+
+    // A started command leaves ACTIVE only by an abort or its retirement.
+    a_active_holds :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_ACTIVE) && !retire_hit[chan_idx] |=>
+        (state_now[chan_idx] == CH_ACTIVE) || (state_now[chan_idx] == CH_ABORTING));
+
+    a_aborting_holds :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_ABORTING) && !retire_hit[chan_idx] |=>
+        (state_now[chan_idx] == CH_ABORTING));
+
+    a_retire_done :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        running[chan_idx] && retire_hit[chan_idx] && !wq_sched_retire_aborted_i |=>
+        (state_now[chan_idx] == CH_IDLE) && sched_fe_done_o[chan_idx]);
+
+    a_retire_aborted :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        running[chan_idx] && retire_hit[chan_idx] && wq_sched_retire_aborted_i |=>
+        (state_now[chan_idx] == CH_HALTED) && sched_fe_error_o[chan_idx] &&
+        (status_now[chan_idx].err_code == ERR_UNCORRECTABLE) &&
+        (status_now[chan_idx].err_tag == tag_prev_q[chan_idx]) &&
+        (status_now[chan_idx].err_written == written_with_event_prev_q[chan_idx]));
+
+    // A queued head is seen the cycle it appears.
+    a_idle_wakes :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_IDLE) && fifo_sched_head_valid_i[chan_idx] |=>
+        (state_now[chan_idx] == CH_WAITING));
+
+    // A halted channel stays halted until RESUME or FLUSH.
+    a_halted_holds :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_HALTED) && !fe_sched_resume_i[chan_idx] &&
+        !fe_sched_flush_i[chan_idx] |=> (state_now[chan_idx] == CH_HALTED));
+
+    a_halted_leaves :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_HALTED) &&
+        (fe_sched_resume_i[chan_idx] || fe_sched_flush_i[chan_idx]) |=>
+        (state_now[chan_idx] == CH_IDLE));
+
+    a_flush_halted :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        sched_fifo_flush_o[chan_idx] |-> (state_now[chan_idx] == CH_HALTED) &&
+        fe_sched_flush_i[chan_idx]);
+
+    // The FIFO pops only on a retirement, a rejection or a zero-count start.
+    a_pop_cause :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        sched_fifo_pop_o[chan_idx] |-> (running[chan_idx] && retire_hit[chan_idx]) ||
+        reject_hit[chan_idx] || (start_hit[chan_idx] && (chk_sched_info_i.nsteps == '0)));
+
+    // The context enters the sequencer only through the handshake.
+    a_in_seq_by_handshake :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        !chan_in_seq_q[chan_idx] && !ctx_hit[chan_idx] |=> !chan_in_seq_q[chan_idx]);
+
+    // A new command never starts while the previous context is out.
+    a_start_not_in_seq :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        start_hit[chan_idx] |-> !chan_in_seq_q[chan_idx]);
+
+    // The checked candidate is still the channel's FIFO head.
+    a_cand_is_head :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        verdict_hit[chan_idx] |-> fifo_sched_head_valid_i[chan_idx] &&
+        (sched_chk_cmd_o == head_now[chan_idx]) &&
+        (sched_chk_ecc_err_o == fifo_sched_head_ecc_err_i[chan_idx]));
+
+    // A start saves the decoded command and clears the progress.
+    a_start_saves :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        start_hit[chan_idx] |=> (info_now[chan_idx] == chk_info_prev_q) &&
+        (status_now[chan_idx].tag == cand_tag_prev_q) &&
+        (status_now[chan_idx].next_step == '0) && (status_now[chan_idx].written == '0));
+
+    // A zero count retires at once; any other start runs.
+    a_start_state :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        start_hit[chan_idx] |=> (chk_info_prev_q.nsteps == '0) ?
+        ((state_now[chan_idx] == CH_IDLE) && sched_fe_done_o[chan_idx]) :
+        (state_now[chan_idx] == CH_ACTIVE));
+
+    // An uncorrectable operand of the running command aborts it.
+    a_abort_taken :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state_now[chan_idx] == CH_ACTIVE) && abort_hit[chan_idx] && !retire_hit[chan_idx] |=>
+        (state_now[chan_idx] == CH_ABORTING));
+
+    // The decoded command holds while it runs.
+    a_info_holds :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        running[chan_idx] |=> !running[chan_idx] || (info_now[chan_idx] == info_prev_q[chan_idx]));
+
+    a_reject_status :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        reject_hit[chan_idx] |=> (state_now[chan_idx] == CH_HALTED) &&
+        sched_fe_error_o[chan_idx] && (status_now[chan_idx].err_code == chk_err_prev_q) &&
+        (status_now[chan_idx].err_tag == cand_tag_prev_q) &&
+        (status_now[chan_idx].err_written == '0));
+
+    // A report of an active channel saves its progress.
+    a_report_saved :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        rpt_hit[chan_idx] && (state_now[chan_idx] == CH_ACTIVE) |=>
+        (status_now[chan_idx].next_step == rpt_next_step_prev_q) &&
+        (chan_all_issued_q[chan_idx] == rpt_all_issued_prev_q));
+
+    // The registers written count every write event of the running command.
+    a_written_counts :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        running[chan_idx] && !retire_hit[chan_idx] |=>
+        (status_now[chan_idx].written == written_with_event_prev_q[chan_idx]));
+
+    a_status_state :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        status_now[chan_idx].state == state_now[chan_idx]);
+
+    // No sticky flag has a source while the gather/scatter unit is not built.
+    a_no_flags :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        !GatherScatterBuilt |-> (status_now[chan_idx].flags == '0));
+
+    a_done_error_exclusive :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        !(sched_fe_done_o[chan_idx] && sched_fe_error_o[chan_idx]));
+
+    c_sched_slice :
+    cover property (@(posedge clk_i) disable iff (checks_off) ctx_hit[chan_idx]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Covers
+  // ---------------------------------------------------------------------------
+  c_sched_wait :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && (chk_sched_verdict_i == CHK_WAIT));
+
+  c_sched_reject :
+  cover property (@(posedge clk_i) disable iff (checks_off) |reject_hit);
+
+  c_sched_zero_count :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      (|start_hit) && (chk_sched_info_i.nsteps == '0));
+
+  c_sched_abort :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      dp_sched_abort_valid_i && (32'(dp_sched_abort_chan_i) < CHANNELS) &&
+      (state_now[dp_sched_abort_chan_i] == CH_ACTIVE));
+
+  c_sched_abort_retire :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      |(running & retire_hit) && wq_sched_retire_aborted_i);
+
+  c_sched_resume :
+  cover property (@(posedge clk_i) disable iff (checks_off) |resume_hit);
+
+  c_sched_flush :
+  cover property (@(posedge clk_i) disable iff (checks_off) |sched_fifo_flush_o);
+
+  c_sched_offer_waits :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      sched_seq_ctx_valid_o && !seq_sched_ctx_ready_i);
+
+  c_sched_slice_all :
+  cover property (@(posedge clk_i) disable iff (checks_off) &slice_seen_q);
+
+  c_sched_all_active :
+  cover property (@(posedge clk_i) disable iff (checks_off) &sched_chk_active_o);
+
+endmodule
+
+bind iv_scheduler iv_scheduler_checker #(.CHANNELS(CHANNELS)) u_iv_scheduler_checker (.*);
