@@ -52,6 +52,10 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
             "-Wno-lint",
             "-Wno-style",
             "-O2",
+            # Unroll the encoder and decoder loops fully: Verilator otherwise
+            # evaluates them as loops, about 40 times slower.
+            "--unroll-count", "300",
+            "--unroll-stmts", "100000",
             "--build-jobs", "2",
             *build_args,
         ],

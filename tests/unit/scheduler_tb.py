@@ -1,0 +1,823 @@
+"""cocotb tests of iv_scheduler beside the real iv_group_checker, with
+behavioural FIFOs, sequencer, datapath and write queue. Every verdict is
+compared with the model's check() on the FIFO head and the active commands;
+starts and slices are checked for round-robin fairness; status, events and
+FIFO pops against the bench's channel model."""
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from model import iv_model as model  # noqa: E402
+
+CLOCK_NS = 10
+MAX_CYCLES = 120000
+VLEN = 64
+WQ_DEPTH = 8
+FIFO_DEPTH = 4
+EVENT_WINDOW = 2  # an event answers within two cycles (the spec's status budget)
+
+VERDICT = {0: "wait", 1: "start", 2: "reject"}
+EXE = {model.OP_ADD: 0, model.OP_SUB: 1, model.OP_MUL: 2, model.OP_AXPY: 3,
+       model.OP_DOT: 4, model.OP_GATHER: 5, model.OP_SCATTER: 6}
+CH_IDLE, CH_WAITING, CH_ACTIVE, CH_ABORTING, CH_HALTED = range(5)
+STATE_NAMES = ["IDLE", "WAITING", "ACTIVE", "ABORTING", "HALTED"]
+
+# Packed layouts from iv_pkg, MSB first in declaration order.
+INFO_FIELDS = [("exe", 3), ("ew16", 1), ("scalar_form", 1), ("tag", 8), ("scalar", 32),
+               ("vd_head", 13), ("vs1_head", 13), ("vs2_head", 13), ("nsteps", 13),
+               ("last_lanes", 4)]
+INFO_BITS = 101
+CTX_FIELDS = [("chan", 3), ("info", INFO_BITS), ("next_step", 13)]
+RPT_FIELDS = [("chan", 3), ("next_step", 13), ("all_issued", 1)]
+STATUS_FIELDS = [("state", 3), ("err_code", 4), ("err_tag", 8), ("err_written", 13),
+                 ("tag", 8), ("next_step", 13), ("written", 13), ("flags", 2)]
+STATUS_BITS = 64
+CMD_BITS = 128
+
+
+def pack(fields, layout):
+    value = 0
+    for name, width in layout:
+        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def unpack(value, layout):
+    fields = {}
+    position = sum(width for _, width in layout)
+    for name, width in layout:
+        position -= width
+        fields[name] = (value >> position) & ((1 << width) - 1)
+    return fields
+
+
+def slice_of(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def expected_info(word):
+    c = model.decode(word)
+    lanes = VLEN // c.ew
+    nsteps = -(-c.count // lanes)
+    info = {"exe": EXE.get(c.opcode, 0), "ew16": c.ew16, "scalar_form": c.sf, "tag": c.tag,
+            "scalar": c.scalar, "vd_head": c.vd_head, "vs1_head": c.vs1_head,
+            "vs2_head": c.vs2_head, "nsteps": nsteps,
+            "last_lanes": c.count - (nsteps - 1) * lanes if c.count else 0}
+    return info
+
+
+class Command:
+    serial = 0
+
+    def __init__(self, word, ecc=False, poison=None):
+        Command.serial += 1
+        self.serial = Command.serial
+        self.word = word
+        self.ecc = ecc
+        self.poison = poison          # step whose operand is uncorrectable
+        self.info = expected_info(word)
+        self.nsteps = self.info["nsteps"]
+        self.dot = self.info["exe"] == EXE[model.OP_DOT]
+        self.dead = False             # the poisoned step went through the datapath
+
+    def __repr__(self):
+        return f"cmd#{self.serial}({model.decode(self.word)})"
+
+
+class ChannelModel:
+    def __init__(self):
+        self.fifo = deque()
+        self.program = deque()   # commands software will push
+        self.active = None       # started command, until it retires
+        self.aborting = False
+        self.halted = False
+        self.progress = 0
+        self.written = 0
+        self.tag = 0
+        self.err_code = 0
+        self.err_tag = 0
+        self.err_written = 0
+        self.in_seq = False
+        self.quiet_until = 0     # status is not compared until this cycle
+        self.eligible_since = None
+        self.others_presented = 0
+        self.last_report = None  # cycle of its last report that left steps to go
+        self.others_given = 0
+        self.retired = []        # commands in retirement order
+
+    def state(self):
+        if self.halted:
+            return CH_HALTED
+        if self.aborting:
+            return CH_ABORTING
+        if self.active is not None:
+            return CH_ACTIVE
+        return CH_WAITING if self.fifo else CH_IDLE
+
+
+class SchedBench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.channels = int(dut.CHANNELS.value)
+        self.nreg = int(dut.NREG.value)
+        self.slice = int(dut.SLICE.value)
+        self.chan = [ChannelModel() for _ in range(self.channels)]
+        self.cycle = 0
+        self.expect = []          # [chan, kind, first, last]
+        self.init_done = 1
+        # Sequencer model
+        self.cur = None           # {"chan", "next", "nsteps", "count", "cmd"}
+        self.pre = None
+        self.credits = WQ_DEPTH
+        self.reports = deque()    # reports waiting to be driven
+        self.issue_rate = 0.8
+        # Datapath and write queue models
+        self.pipeline = []        # [due, chan, cmd, step]
+        self.dp_aborts = deque()  # channels with an abort event to drive
+        self.wq = deque()         # entries {write, last, aborted, chan, cmd}
+        self.wq_events = deque()  # (write_chan or None, retire (chan, aborted) or None)
+        self.grant_rate = 0.7
+        self.fe_pulses = deque()  # (chan, kind) to drive next
+        self.halt_policy = "resume"
+        self.halt_delay = (5, 40)
+        self.halt_release = {}    # chan -> cycle to release its halt
+        # Statistics
+        self.stats = {}
+        self.starts_while_waiting = 0
+
+    def count(self, key):
+        self.stats[key] = self.stats.get(key, 0) + 1
+
+    async def start(self):
+        dut = self.dut
+        # Reset is asserted before the first evaluation, so no edge of the
+        # random initial state is ever seen out of reset.
+        dut.rst_ni.value = Immediate(0)
+        for name in ("fifo_sched_head_valid_i", "fifo_sched_head_flat_i", "fifo_sched_head_ecc_err_i",
+                     "seq_sched_ctx_ready_i", "seq_sched_rpt_valid_i", "seq_sched_rpt_i",
+                     "dp_sched_abort_valid_i", "dp_sched_abort_chan_i", "wq_sched_retire_valid_i",
+                     "wq_sched_retire_chan_i", "wq_sched_retire_aborted_i", "wq_sched_write_valid_i",
+                     "wq_sched_write_chan_i", "fe_sched_resume_i", "fe_sched_flush_i",
+                     "fe_sched_clear_flags_i", "fe_chk_win_we_i", "fe_chk_win_chan_i",
+                     "fe_chk_win_sel_i", "fe_chk_win_base_i", "fe_chk_win_limit_i",
+                     "fe_chk_lock_set_i", "fe_chk_query_addr_i"):
+            getattr(dut, name).value = 0
+        dut.init_done_i.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(watchdog(dut))
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+
+    # ------------------------------------------------------------------------
+    # Expectations of events
+    # ------------------------------------------------------------------------
+    def expect_event(self, chan, kind):
+        self.expect.append([chan, kind, self.cycle, self.cycle + EVENT_WINDOW])
+        self.quiet(chan)
+
+    def quiet(self, chan, cycles=EVENT_WINDOW + 1):
+        self.chan[chan].quiet_until = max(self.chan[chan].quiet_until, self.cycle + cycles)
+
+    def observe_event(self, chan, kind):
+        for item in self.expect:
+            if item[0] == chan and item[1] == kind and item[2] <= self.cycle <= item[3]:
+                self.expect.remove(item)
+                return
+        raise AssertionError(f"cycle {self.cycle}: unexpected {kind} on channel {chan}; "
+                             f"expected {self.expect}")
+
+    def check_deadlines(self):
+        late = [item for item in self.expect if item[3] < self.cycle]
+        assert not late, f"cycle {self.cycle}: events never seen: {late}"
+
+    # ------------------------------------------------------------------------
+    # One clock
+    # ------------------------------------------------------------------------
+    async def step(self):
+        dut = self.dut
+        self.drive()
+        await Timer(1, unit="ns")
+        await ReadOnly()
+        out = self.sample()
+        self.check_outputs(out)
+        self.edge(out)
+        self.advance(out)
+        self.cycle += 1
+        self.check_deadlines()
+        await FallingEdge(dut.clk_i)
+
+    def drive(self):
+        dut = self.dut
+        valid = 0
+        heads = 0
+        ecc = 0
+        for index, ch in enumerate(self.chan):
+            if ch.fifo:
+                valid |= 1 << index
+                heads |= ch.fifo[0].word << (index * CMD_BITS)
+                ecc |= int(ch.fifo[0].ecc) << index
+        dut.fifo_sched_head_valid_i.value = valid
+        dut.fifo_sched_head_flat_i.value = heads
+        dut.fifo_sched_head_ecc_err_i.value = ecc
+        dut.init_done_i.value = self.init_done
+        dut.seq_sched_ctx_ready_i.value = int(self.pre is None)
+        self.driven_report = self.reports.popleft() if self.reports else None
+        dut.seq_sched_rpt_valid_i.value = int(self.driven_report is not None)
+        dut.seq_sched_rpt_i.value = pack(self.driven_report or {}, RPT_FIELDS)
+        self.driven_abort = self.dp_aborts.popleft() if self.dp_aborts else None
+        dut.dp_sched_abort_valid_i.value = int(self.driven_abort is not None)
+        dut.dp_sched_abort_chan_i.value = self.driven_abort or 0
+        write_chan, retire = self.wq_events.popleft() if self.wq_events else (None, None)
+        self.driven_write, self.driven_retire = write_chan, retire
+        dut.wq_sched_write_valid_i.value = int(write_chan is not None)
+        dut.wq_sched_write_chan_i.value = write_chan or 0
+        dut.wq_sched_retire_valid_i.value = int(retire is not None)
+        dut.wq_sched_retire_chan_i.value = retire[0] if retire else 0
+        dut.wq_sched_retire_aborted_i.value = int(retire[1]) if retire else 0
+        resume = flush = clear = 0
+        self.driven_pulses = []
+        while self.fe_pulses:
+            chan, kind = self.fe_pulses.popleft()
+            self.driven_pulses.append((chan, kind))
+            if kind == "resume":
+                resume |= 1 << chan
+            elif kind == "flush":
+                flush |= 1 << chan
+            else:
+                clear |= 1 << chan
+        dut.fe_sched_resume_i.value = resume
+        dut.fe_sched_flush_i.value = flush
+        dut.fe_sched_clear_flags_i.value = clear
+
+    def sample(self):
+        dut = self.dut
+        out = {name: int(getattr(dut, name).value) for name in (
+            "sched_fifo_pop_o", "sched_fifo_flush_o", "sched_chk_valid_o", "sched_chk_chan_o",
+            "chk_sched_verdict_o", "chk_sched_err_o", "sched_seq_ctx_valid_o", "sched_seq_ctx_o",
+            "sched_seq_abort_o", "sched_dp_info_flat_o", "sched_fe_status_flat_o",
+            "sched_fe_done_o", "sched_fe_error_o", "sched_fe_flag_o", "sched_tmr_mismatch_o",
+            "chk_tmr_mismatch_o")}
+        return out
+
+    # ------------------------------------------------------------------------
+    # Checks of this cycle's outputs against the channel model
+    # ------------------------------------------------------------------------
+    def check_outputs(self, out):
+        where = f"cycle {self.cycle}"
+        assert out["sched_tmr_mismatch_o"] == 0 and out["chk_tmr_mismatch_o"] == 0, (
+            f"{where}: TMR mismatch without an upset")
+        assert out["sched_fe_flag_o"] == 0, f"{where}: flag event with no gather/scatter unit"
+        for index, ch in enumerate(self.chan):
+            status = unpack(slice_of(out["sched_fe_status_flat_o"], index, STATUS_BITS), STATUS_FIELDS)
+            assert status["flags"] == 0, f"{where}: channel {index} sticky flags {status['flags']}"
+            if self.cycle < ch.quiet_until:
+                continue
+            want_state = ch.state()
+            assert status["state"] == want_state, (
+                f"{where}: channel {index} state {STATE_NAMES[status['state']] if status['state'] < 5 else status['state']}, "
+                f"expected {STATE_NAMES[want_state]}")
+            assert status["tag"] == ch.tag, f"{where}: channel {index} tag {status['tag']}, expected {ch.tag}"
+            assert (status["err_code"], status["err_tag"], status["err_written"]) == (
+                ch.err_code, ch.err_tag, ch.err_written), (
+                f"{where}: channel {index} error detail {status['err_code']}/{status['err_tag']}/"
+                f"{status['err_written']}, expected {ch.err_code}/{ch.err_tag}/{ch.err_written}")
+            if want_state in (CH_ACTIVE, CH_ABORTING):
+                assert status["written"] == ch.written, (
+                    f"{where}: channel {index} written {status['written']}, expected {ch.written}")
+                if want_state == CH_ACTIVE:
+                    assert status["next_step"] == ch.progress, (
+                        f"{where}: channel {index} next_step {status['next_step']}, expected {ch.progress}")
+                info = unpack(slice_of(out["sched_dp_info_flat_o"], index, INFO_BITS), INFO_FIELDS)
+                assert info == ch.active.info, (
+                    f"{where}: channel {index} datapath info {info}, expected {ch.active.info}")
+            abort_level = (out["sched_seq_abort_o"] >> index) & 1
+            assert abort_level == int(want_state == CH_ABORTING), (
+                f"{where}: channel {index} sequencer abort {abort_level} in state {STATE_NAMES[want_state]}")
+
+    # ------------------------------------------------------------------------
+    # What the rising edge does
+    # ------------------------------------------------------------------------
+    def active_ranges(self, exclude):
+        return {index: model.ranges(ch.active.word, self.nreg)
+                for index, ch in enumerate(self.chan)
+                if ch.active is not None and index != exclude}
+
+    def edge(self, out):
+        where = f"cycle {self.cycle}"
+        # Verdict on the registered candidate.
+        if out["sched_chk_valid_o"]:
+            self.verdict(out)
+        # The context handshake (decided before this cycle's events).
+        if out["sched_seq_ctx_valid_o"] and self.pre is None:
+            self.accept(unpack(out["sched_seq_ctx_o"], CTX_FIELDS))
+        # Events the bench drove this cycle.
+        if self.driven_write is not None:
+            ch = self.chan[self.driven_write]
+            assert ch.active is not None
+            ch.written += 1
+            self.quiet(self.driven_write)
+        if self.driven_report is not None:
+            report = self.driven_report
+            ch = self.chan[report["chan"]]
+            if ch.active is not None and not ch.aborting:
+                ch.progress = report["next_step"]
+            self.quiet(report["chan"])
+        if self.driven_abort is not None:
+            ch = self.chan[self.driven_abort]
+            assert ch.active is not None and not ch.aborting
+            ch.aborting = True
+            ch.last_report = None
+            self.quiet(self.driven_abort)
+            self.count("abort")
+        if self.driven_retire is not None:
+            self.retire(*self.driven_retire)
+        for chan, kind in self.driven_pulses:
+            ch = self.chan[chan]
+            if kind == "resume":
+                ch.halted = False
+                self.count("resume")
+            elif kind == "flush":
+                ch.halted = False
+                self.expect_event(chan, "flush")
+                self.count("flush")
+            self.quiet(chan)
+        # The DUT's FIFO pops and flushes, sequencer handshake, events.
+        for index, ch in enumerate(self.chan):
+            if (out["sched_fifo_pop_o"] >> index) & 1:
+                self.observe_event(index, "pop")
+                assert ch.fifo, f"{where}: channel {index} popped an empty FIFO"
+                ch.fifo.popleft()
+                self.quiet(index)
+            if (out["sched_fifo_flush_o"] >> index) & 1:
+                self.observe_event(index, "flush")
+                ch.fifo.clear()
+                self.quiet(index)
+            if (out["sched_fe_done_o"] >> index) & 1:
+                self.observe_event(index, "done")
+            if (out["sched_fe_error_o"] >> index) & 1:
+                self.observe_event(index, "error")
+        if any((out["sched_seq_abort_o"] >> index) & 1 for index in range(self.channels)):
+            self.seq_abort(out["sched_seq_abort_o"])
+        self.fairness_bookkeeping(out)
+
+    def verdict(self, out):
+        chan = out["sched_chk_chan_o"]
+        ch = self.chan[chan]
+        where = f"cycle {self.cycle}: candidate channel {chan}"
+        assert chan < self.channels, f"{where}: no such channel"
+        assert self.init_done, f"{where}: a candidate before the pool is zeroized"
+        assert ch.fifo and ch.active is None and not ch.halted, (
+            f"{where}: not a waiting channel (state {STATE_NAMES[ch.state()]})")
+        head = ch.fifo[0]
+        got = (VERDICT.get(out["chk_sched_verdict_o"], "invalid"), out["chk_sched_err_o"])
+        want = model.check(head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
+                           self.active_ranges(chan), self.nreg, head.ecc)
+        if got != want:
+            # The candidate is one cycle old: a conflicting command that
+            # retired in the last cycles may still hold it back.
+            recent = {index: model.ranges(cmd.word, self.nreg)
+                      for index, other in enumerate(self.chan) if index != chan
+                      for cmd in other.retired[-1:] if cmd.retired_cycle >= self.cycle - 2}
+            active_then = dict(self.active_ranges(chan))
+            active_then.update(recent)
+            late = model.check(head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
+                               active_then, self.nreg, head.ecc)
+            assert got == ("wait", 0) and late == ("wait", 0), (
+                f"{where}: verdict {got}, model {want} for head {head} against active "
+                f"{self.active_ranges(chan)}")
+            self.count("wait on a just-retired command")
+        self.count(f"verdict/{got[0]}/{got[1]}")
+        if got[0] == "start":
+            c = model.decode(head.word)
+            if any(other.state() == CH_WAITING and other.fifo and index != chan
+                   for index, other in enumerate(self.chan)):
+                self.starts_while_waiting += 1
+            ch.tag = c.tag
+            self.quiet(chan)
+            if c.count == 0:
+                self.expect_event(chan, "pop")
+                self.expect_event(chan, "done")
+                ch.retired.append(head)
+                head.retired_cycle = self.cycle
+                self.count("zero-count")
+            else:
+                ch.active = head
+                ch.progress = 0
+                ch.written = 0
+        elif got[0] == "reject":
+            ch.tag = model.decode(head.word).tag
+            ch.halted = True
+            ch.err_code = got[1]
+            ch.err_tag = ch.tag
+            ch.err_written = 0
+            ch.retired.append(head)
+            head.retired_cycle = self.cycle
+            self.expect_event(chan, "pop")
+            self.expect_event(chan, "error")
+            self.schedule_release(chan)
+
+    def retire(self, chan, aborted):
+        ch = self.chan[chan]
+        assert ch.active is not None
+        cmd = ch.active
+        if aborted:
+            assert ch.aborting
+            ch.halted = True
+            ch.err_code = model.ERR_UNCORRECTABLE
+            ch.err_tag = cmd.info["tag"]
+            ch.err_written = ch.written
+            self.expect_event(chan, "error")
+            self.schedule_release(chan)
+        else:
+            self.expect_event(chan, "done")
+        self.expect_event(chan, "pop")
+        ch.active = None
+        ch.aborting = False
+        ch.last_report = None
+        ch.retired.append(cmd)
+        cmd.retired_cycle = self.cycle
+        self.count("retire")
+
+    def schedule_release(self, chan):
+        self.halt_release[chan] = self.cycle + self.rng.randint(*self.halt_delay)
+
+    def accept(self, ctx):
+        chan = ctx["chan"]
+        where = f"cycle {self.cycle}: context of channel {chan}"
+        ch = self.chan[chan]
+        assert chan < self.channels and ch.active is not None and not ch.aborting, (
+            f"{where}: channel not active")
+        assert not ch.in_seq, f"{where}: channel already in the sequencer"
+        info = unpack(ctx["info"], INFO_FIELDS)
+        assert info == ch.active.info, f"{where}: info {info}, expected {ch.active.info}"
+        assert ctx["next_step"] == ch.progress < ch.active.nsteps, (
+            f"{where}: next_step {ctx['next_step']}, progress {ch.progress} of {ch.active.nsteps}")
+        ch.in_seq = True
+        entry = {"chan": chan, "next": ctx["next_step"], "nsteps": ch.active.nsteps, "count": 0,
+                 "cmd": ch.active}
+        if self.cur is None:
+            self.cur = entry
+        else:
+            self.pre = entry
+        # Slice fairness: contexts given to others since this channel left.
+        if ch.last_report is not None:
+            assert ch.others_given <= self.channels - 1, (
+                f"{where}: {ch.others_given} slices went to other channels since it left the "
+                f"sequencer (round robin allows {self.channels - 1})")
+            ch.last_report = None
+        for index, other in enumerate(self.chan):
+            if index != chan and other.last_report is not None and other.last_report < self.cycle - 1:
+                other.others_given += 1
+        self.count("context")
+
+    def seq_abort(self, mask):
+        for slot in ("cur", "pre"):
+            entry = getattr(self, slot)
+            if entry is not None and (mask >> entry["chan"]) & 1:
+                self.reports.append({"chan": entry["chan"], "next_step": entry["next"],
+                                     "all_issued": 0})
+                self.chan[entry["chan"]].in_seq = False
+                setattr(self, slot, None)
+        if self.cur is None and self.pre is not None:
+            self.cur, self.pre = self.pre, None
+
+    def fairness_bookkeeping(self, out):
+        """Start round robin: a waiting channel is offered as a candidate
+        before any other channel is offered twice."""
+        presented = out["sched_chk_chan_o"] if out["sched_chk_valid_o"] else None
+        for index, ch in enumerate(self.chan):
+            eligible = ch.state() == CH_WAITING and self.init_done
+            if not eligible:
+                ch.eligible_since = None
+                ch.others_presented = 0
+                continue
+            if ch.eligible_since is None:
+                ch.eligible_since = self.cycle
+            if presented == index:
+                ch.eligible_since = self.cycle
+                ch.others_presented = 0
+            elif presented is not None and self.cycle >= ch.eligible_since + 2:
+                ch.others_presented += 1
+                assert ch.others_presented <= self.channels - 1, (
+                    f"cycle {self.cycle}: channel {index} has waited through "
+                    f"{ch.others_presented} other candidates (round robin allows {self.channels - 1})")
+
+    # ------------------------------------------------------------------------
+    # Behavioural models: software, sequencer, datapath, write queue
+    # ------------------------------------------------------------------------
+    def advance(self, out):
+        rng = self.rng
+        # Software pushes its program and releases halts.
+        for index, ch in enumerate(self.chan):
+            if ch.program and len(ch.fifo) < FIFO_DEPTH and rng.random() < 0.3:
+                ch.fifo.append(ch.program.popleft())
+                self.quiet(index)
+            release = self.halt_release.get(index)
+            if release is not None and self.cycle >= release and ch.halted:
+                del self.halt_release[index]
+                policy = self.halt_policy if self.halt_policy != "mixed" else rng.choice(
+                    ["resume", "flush"])
+                self.fe_pulses.append((index, policy))
+            if rng.random() < 0.01:
+                self.fe_pulses.append((index, "clear"))
+        # Sequencer: one step a cycle at most, SLICE steps a slice.
+        if self.cur is not None and self.credits > 0 and rng.random() < self.issue_rate:
+            entry = self.cur
+            step = entry["next"]
+            self.credits -= 1
+            # The pool and datapath keep the sequencer's order.
+            due = self.cycle + rng.randint(3, 8)
+            if self.pipeline:
+                due = max(due, self.pipeline[-1][0])
+            self.pipeline.append([due, entry["chan"], entry["cmd"], step])
+            entry["next"] += 1
+            entry["count"] += 1
+            if entry["next"] == entry["nsteps"]:
+                self.leave(entry, all_issued=1)
+            elif entry["count"] == self.slice:
+                if self.pre is not None:
+                    self.leave(entry, all_issued=0)
+                else:
+                    entry["count"] = 0
+        # Datapath: steps reach the write queue in order.
+        while self.pipeline and self.pipeline[0][0] <= self.cycle:
+            _, chan, cmd, step = self.pipeline.pop(0)
+            last = step == cmd.nsteps - 1
+            if cmd.dead:
+                entry = {"write": 0, "last": 0, "aborted": 0}
+            elif cmd.poison is not None and step == cmd.poison:
+                entry = {"write": 0, "last": 1, "aborted": 1}
+                cmd.dead = True
+                self.dp_aborts.append(chan)
+            elif cmd.dot:
+                entry = {"write": int(last), "last": int(last), "aborted": 0}
+            else:
+                entry = {"write": 1, "last": int(last), "aborted": 0}
+            entry["chan"] = chan
+            self.wq.append(entry)
+        # Write queue: one entry leaves a cycle; writes wait for a grant.
+        if self.wq and not self.wq_events:
+            head = self.wq[0]
+            if not head["write"] or rng.random() < self.grant_rate:
+                self.wq.popleft()
+                self.credits += 1
+                retire = (head["chan"], head["aborted"]) if head["last"] else None
+                self.wq_events.append((head["chan"] if head["write"] else None, retire))
+
+    def leave(self, entry, all_issued):
+        self.reports.append({"chan": entry["chan"], "next_step": entry["next"],
+                             "all_issued": all_issued})
+        ch = self.chan[entry["chan"]]
+        ch.in_seq = False
+        if not all_issued:
+            ch.last_report = self.cycle
+            ch.others_given = 0
+        self.cur, self.pre = self.pre, None
+        if self.cur is not None:
+            self.cur["count"] = 0
+
+    def busy(self):
+        return (any(ch.program or ch.fifo or ch.active is not None for ch in self.chan)
+                or self.halt_release or self.fe_pulses or self.pipeline or self.wq or self.wq_events or self.reports or self.expect)
+
+    async def run(self, limit=60000):
+        for _ in range(limit):
+            if not self.busy():
+                break
+            await self.step()
+        else:
+            states = [STATE_NAMES[ch.state()] for ch in self.chan]
+            raise AssertionError(f"not finished after {limit} cycles: states {states}, "
+                                 f"fifos {[list(ch.fifo) for ch in self.chan]}")
+        for _ in range(8):
+            await self.step()
+        for index, ch in enumerate(self.chan):
+            assert ch.state() == CH_IDLE, f"channel {index} ends {STATE_NAMES[ch.state()]}"
+        assert self.credits == WQ_DEPTH
+
+
+async def watchdog(dut):
+    for _ in range(MAX_CYCLES):
+        await RisingEdge(dut.clk_i)
+    raise AssertionError(f"watchdog: test still running after {MAX_CYCLES} cycles")
+
+
+# ---------------------------------------------------------------------------
+# Command programs
+# ---------------------------------------------------------------------------
+def command(rng, base, span, opcode=None, nregs=None, **overrides):
+    """A legal command whose groups lie in [base, base + span)."""
+    opcode = opcode or rng.choice([1, 2, 3, 4, 5])
+    ew16 = rng.randrange(2)
+    lanes = 4 if ew16 else 8
+    third = max(1, span // 3)
+    nregs = nregs or rng.randint(1, third)
+    nregs = min(nregs, third)
+    count = (nregs - 1) * lanes + rng.randint(1, lanes)
+    sf = int(opcode != model.OP_AXPY and rng.random() < 0.25)
+    fields = dict(opcode=opcode, ew16=ew16, sf=sf, vd_head=base, vs1_head=base + third,
+                  vs2_head=base + 2 * third, tag=rng.getrandbits(8), count=count,
+                  scalar=rng.getrandbits(32))
+    fields.update(overrides)
+    return model.encode(**fields)
+
+
+def channel_region(bench, chan):
+    span = bench.nreg // bench.channels
+    return chan * span, span
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def retire_in_order(dut):
+    """Independent channels run random commands to completion: one active
+    command per channel in FIFO order, DONE events, status fields."""
+    rng = random.Random(1)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.init_done = 1
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(12):
+            if rng.random() < 0.1:
+                word = command(rng, base, span, count=0)
+            else:
+                word = command(rng, base, span)
+            bench.chan[chan].program.append(Command(word))
+    await bench.run()
+    for chan, ch in enumerate(bench.chan):
+        assert len(ch.retired) == 12, f"channel {chan} retired {len(ch.retired)} of 12"
+        serials = [cmd.serial for cmd in ch.retired]
+        assert serials == sorted(serials), f"channel {chan} retired out of order: {serials}"
+    assert bench.stats.get("zero-count", 0) > 0
+    dut._log.info(f"stats {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def init_gates_starts(dut):
+    """Commands queue but do not start before the pool is zeroized."""
+    rng = random.Random(2)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.init_done = 0
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(3):
+            bench.chan[chan].program.append(Command(command(rng, base, span)))
+    for _ in range(300):
+        await bench.step()
+    assert not bench.stats, f"activity before init done: {bench.stats}"
+    bench.init_done = 1
+    await bench.run()
+    assert bench.stats.get("retire", 0) == 3 * bench.channels
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def hazards_wait(dut):
+    """Channels share one region: conflicting commands wait for each other
+    (every verdict against the model), a waiting channel never blocks the
+    others, and every command completes."""
+    rng = random.Random(3)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    shared = min(96, bench.nreg)
+    for chan in range(bench.channels):
+        for _ in range(10):
+            if rng.random() < 0.5:
+                word = command(rng, 0, shared)
+            else:
+                base, span = channel_region(bench, chan)
+                word = command(rng, base, span)
+            bench.chan[chan].program.append(Command(word))
+    await bench.run()
+    assert bench.stats.get("verdict/wait/0", 0) > 20, f"few hazards seen: {bench.stats}"
+    assert bench.starts_while_waiting > 10, (
+        f"only {bench.starts_while_waiting} starts while another channel waited")
+    dut._log.info(f"stats {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def waiting_channel_does_not_block(dut):
+    """Channel 0 waits on channel 1's long command; the others start and
+    retire meanwhile."""
+    rng = random.Random(4)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.issue_rate = 0.3
+    long_cmd = command(rng, 0, 3 * 40, opcode=model.OP_ADD, nregs=40, sf=0)
+    bench.chan[1].program.append(Command(long_cmd))
+    for _ in range(60):
+        await bench.step()
+    assert bench.chan[1].active is not None, "the long command did not start"
+    reader = command(rng, 0, 3 * 40, opcode=model.OP_ADD, nregs=10,
+                     vd_head=bench.nreg - 40, vs1_head=0, vs2_head=bench.nreg - 20, sf=0)
+    bench.chan[0].program.append(Command(reader))
+    for chan in range(2, bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(4):
+            bench.chan[chan].program.append(Command(command(rng, base, span, nregs=2)))
+    retired_before = bench.stats.get("retire", 0)
+    while bench.chan[1].active is not None:
+        await bench.step()
+        assert bench.chan[0].active is None or bench.chan[1].active is None, "conflicting starts"
+    others = bench.stats.get("retire", 0) - retired_before
+    if bench.channels > 2:
+        assert others >= 1, "no other channel retired while channel 0 waited"
+    await bench.run()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def rejects_halt_until_resume_or_flush(dut):
+    """Rejected commands (ECC, ILLEGAL, RANGE, OVERLAP) retire at once with
+    their code, raise ERROR and halt the channel; queued commands stay until
+    RESUME starts the next or FLUSH drops them."""
+    rng = random.Random(5)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.halt_policy = "mixed"
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(10):
+            kind = rng.choice(["ok", "ok", "ecc", "illegal", "rsvd", "range", "overlap", "gather"])
+            if kind == "ecc":
+                cmd = Command(command(rng, base, span), ecc=True)
+            elif kind == "illegal":
+                cmd = Command(command(rng, base, span, opcode=rng.choice([0, 8, 63])))
+            elif kind == "rsvd":
+                cmd = Command(command(rng, base, span, rsvd_hi=1))
+            elif kind == "range":
+                cmd = Command(command(rng, base, span, vd_head=bench.nreg - 1, count=64 * 8))
+            elif kind == "overlap":
+                cmd = Command(command(rng, base, span, opcode=model.OP_ADD, nregs=4, sf=0,
+                                      vd_head=base + 1, vs1_head=base, count=32))
+            elif kind == "gather":
+                cmd = Command(command(rng, base, span, opcode=model.OP_GATHER))
+            else:
+                cmd = Command(command(rng, base, span))
+            bench.chan[chan].program.append(cmd)
+    await bench.run()
+    for key in ("verdict/reject/1", "verdict/reject/2", "verdict/reject/4", "verdict/reject/6",
+                "resume", "flush"):
+        assert bench.stats.get(key, 0) > 0, f"never saw {key}: {bench.stats}"
+    dut._log.info(f"stats {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def aborts_retire_uncorrectable(dut):
+    """An uncorrectable operand aborts the running command: ABORTING with the
+    sequencer abort raised, retire as UNCORRECTABLE with the registers written
+    so far, ERROR, halt until RESUME; the other channels run on."""
+    rng = random.Random(6)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.halt_policy = "mixed"
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(8):
+            word = command(rng, base, span)
+            nsteps = expected_info(word)["nsteps"]
+            poison = rng.randrange(nsteps) if rng.random() < 0.4 else None
+            bench.chan[chan].program.append(Command(word, poison=poison))
+    await bench.run()
+    assert bench.stats.get("abort", 0) >= bench.channels, f"few aborts: {bench.stats}"
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def slices_round_robin(dut):
+    """Every channel saturated with long commands: slices go round robin
+    (checked at every context) and each command runs to completion."""
+    rng = random.Random(7)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.issue_rate = 1.0
+    bench.grant_rate = 1.0
+    # Dot products: each destination is one register of the channel's own
+    # region; the sources share the upper half of the pool (reads only).
+    half = bench.nreg // 2
+    nregs = half // 2
+    for chan in range(bench.channels):
+        base = chan * (half // bench.channels)
+        for _ in range(3):
+            ew16 = rng.randrange(2)
+            lanes = 4 if ew16 else 8
+            word = model.encode(opcode=model.OP_DOT, ew16=ew16, vd_head=base,
+                                vs1_head=half + rng.randrange(0, half - nregs),
+                                vs2_head=half + rng.randrange(0, half - nregs),
+                                tag=rng.getrandbits(8), count=nregs * lanes,
+                                scalar=rng.getrandbits(32))
+            bench.chan[chan].program.append(Command(word))
+    await bench.run()
+    # Most slices switch channels; the last commands may run alone.
+    least = 3 * bench.channels * (nregs // bench.slice) // 2
+    assert bench.stats["context"] >= least, f"few slices (want {least}): {bench.stats}"
+    dut._log.info(f"stats {bench.stats}")

@@ -1,0 +1,67 @@
+"""Unit test of iv_cmd_fifo at every supported depth: level, full and empty
+against a Python queue, ignored push and pop, SECDED correction of the payload."""
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import iv_runner  # noqa: E402
+
+RTL = iv_runner.ROOT / "rtl"
+# Unrolling the Hsiao column loops lets Verilator fold them to constants; the
+# rolled loops simulate about forty times slower.
+FAST_SECDED = ("--unroll-count", "300", "--unroll-stmts", "100000")
+
+
+def cocotb_tests_run(build_name):
+    """Number of cocotb tests in the run's results: a filter that matched
+    nothing must not pass as an empty success."""
+    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
+                     key=lambda path: path.stat().st_mtime)
+    assert results, f"no cocotb results in build/{build_name}"
+    return results[-1].read_text().count("<testcase ")
+
+
+def fifo_sources(with_checkers=True):
+    sources = [RTL / name for name in (
+        "iv_pkg.sv", "iv_tmr_reg.sv", "iv_secded_enc.sv", "iv_secded_dec.sv", "iv_cmd_fifo.sv")]
+    if with_checkers:
+        for checker in ("iv_tmr_reg_checker.sv", "iv_cmd_fifo_checker.sv"):
+            if (RTL / "sva" / checker).exists():
+                sources.append(RTL / "sva" / checker)
+    for path in sources:
+        assert path.exists(), f"missing source {path}"
+    return sources
+
+
+@pytest.mark.parametrize("depth", [2, 4, 8])
+def test_cmd_fifo(depth):
+    iv_runner.run(
+        f"unit_cmd_fifo_d{depth}",
+        "iv_cmd_fifo",
+        fifo_sources(),
+        "cmd_fifo_tb",
+        parameters={"FIFO_DEPTH": depth},
+        seed=100 + depth,
+        testcase=["random_traffic", "single_bit_flips_corrected", "double_bit_flip_detected"],
+        build_args=FAST_SECDED,
+    )
+    assert cocotb_tests_run(f"unit_cmd_fifo_d{depth}") == 3
+
+
+@pytest.mark.parametrize("depth", [2, 8])
+def test_cmd_fifo_ignored_requests(depth):
+    # Push while full and pop while empty are protocol errors that the bound
+    # checker asserts against, so this build leaves the checkers out.
+    iv_runner.run(
+        f"unit_cmd_fifo_ignored_d{depth}",
+        "iv_cmd_fifo",
+        fifo_sources(with_checkers=False),
+        "cmd_fifo_tb",
+        parameters={"FIFO_DEPTH": depth},
+        seed=200 + depth,
+        testcase=["push_full_pop_empty_ignored"],
+        build_args=FAST_SECDED,
+    )
+    assert cocotb_tests_run(f"unit_cmd_fifo_ignored_d{depth}") == 1

@@ -1,0 +1,33 @@
+"""Unit test of iv_write_queue: order, write and no-write entries, credits,
+retire and write events, full queue under random grant patterns."""
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import iv_runner  # noqa: E402
+
+RTL = iv_runner.ROOT / "rtl"
+
+
+def cocotb_tests_run(build_name):
+    """Number of cocotb tests in the run's results: a filter that matched
+    nothing must not pass as an empty success."""
+    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
+                     key=lambda path: path.stat().st_mtime)
+    assert results, f"no cocotb results in build/{build_name}"
+    return results[-1].read_text().count("<testcase ")
+
+
+def write_queue_sources():
+    sources = [RTL / "iv_pkg.sv", RTL / "iv_write_queue.sv"]
+    if (RTL / "sva" / "iv_write_queue_checker.sv").exists():
+        sources.append(RTL / "sva" / "iv_write_queue_checker.sv")
+    for path in sources:
+        assert path.exists(), f"missing source {path}"
+    return sources
+
+
+def test_write_queue():
+    iv_runner.run("unit_write_queue", "iv_write_queue", write_queue_sources(), "write_queue_tb",
+                  seed=400)
+    assert cocotb_tests_run("unit_write_queue") == 4
