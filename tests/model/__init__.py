@@ -1,0 +1,1 @@
+"""Reference models of iron-vector for the testbenches."""
