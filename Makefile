@@ -5,7 +5,7 @@ BUILD  ?= build
 
 SIM_LIST   := rtl/iron_vector_sim.f
 SYNTH_LIST := rtl/iron_vector.f
-SV_FILES   := $(shell git ls-files 'rtl/*.sv' 'rtl/sva/*.sv' 'tests/*.sv' 2>/dev/null)
+SV_FILES   := $(shell git ls-files '*.sv' '*.v' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab clean
 
