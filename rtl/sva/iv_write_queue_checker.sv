@@ -1,0 +1,164 @@
+// Write queue invariants: no overflow, entries leave in push order with their
+// flags, writes wait for their grant, one credit per leaving entry.
+module iv_write_queue_checker
+  import iv_pkg::*;
+(
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  dp_wq_valid_i,
+    input wq_entry_t                             dp_wq_entry_i,
+    input logic                                  wq_arb_valid_o,
+    input pool_req_t                             wq_arb_req_o,
+    input logic                                  arb_wq_grant_i,
+    input logic                                  wq_seq_credit_o,
+    input logic                                  wq_sched_retire_valid_o,
+    input logic      [                ChanW-1:0] wq_sched_retire_chan_o,
+    input logic                                  wq_sched_retire_aborted_o,
+    input logic                                  wq_sched_write_valid_o,
+    input logic      [                ChanW-1:0] wq_sched_write_chan_o,
+    input logic                                  head_valid_q,
+    input logic      [$clog2(WqDepth + 1) - 1:0] body_count_q
+);
+
+  // Checks run once a reset has been seen. Verilator can fire a clock edge at
+  // time zero on random initial values, before the bench drives any reset; the
+  // wide key makes a random initial value that looks armed vanishingly rare.
+  // (Naming rst_ni directly in a property beside its asynchronous flops also
+  // makes the lint report it as both a synchronous and an asynchronous net.)
+  localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
+  logic [31:0] arm_q;
+  logic        checks_off;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q <= ArmKey;
+    end else begin
+      arm_q <= arm_q;
+    end
+  end
+
+  assign checks_off = !rst_ni || (arm_q != ArmKey);
+
+  // Entries held: the head register and the ring behind it.
+  logic [$clog2(WqDepth + 1)-1:0] wq_level;
+  assign wq_level = ($clog2(WqDepth + 1))'(head_valid_q) + body_count_q;
+
+  // Reference queue, deeper than the design so an overflow shows up here.
+  localparam int unsigned RefDepth = 2 * WqDepth;
+  localparam int unsigned RefPtrW = $clog2(RefDepth);
+
+  wq_entry_t               ref_slot_q   [RefDepth];
+  logic      [RefPtrW-1:0] ref_rd_ptr_q;
+  logic      [RefPtrW-1:0] ref_wr_ptr_q;
+  logic      [  RefPtrW:0] ref_count_q;
+  wq_entry_t               ref_head;
+  logic                    ref_pop;
+
+  assign ref_head = ref_slot_q[ref_rd_ptr_q];
+  assign ref_pop  = (ref_count_q != '0) && (!ref_head.write || arb_wq_grant_i);
+
+  always_ff @(posedge clk_i) begin
+    if (dp_wq_valid_i) begin
+      ref_slot_q[ref_wr_ptr_q] <= dp_wq_entry_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_rd_ptr_q <= '0;
+      ref_wr_ptr_q <= '0;
+      ref_count_q  <= '0;
+    end else begin
+      ref_rd_ptr_q <= ref_rd_ptr_q + RefPtrW'(ref_pop);
+      ref_wr_ptr_q <= ref_wr_ptr_q + RefPtrW'(dp_wq_valid_i);
+      ref_count_q  <= ref_count_q + (RefPtrW + 1)'(dp_wq_valid_i) - (RefPtrW + 1)'(ref_pop);
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (checks_off) dp_wq_valid_i |-> (wq_level < ($clog2(
+      WqDepth + 1
+  ))'(WqDepth)));
+
+  a_ref_bound :
+  assert property (@(posedge clk_i) disable iff (checks_off) ref_count_q <= (RefPtrW + 1)'(WqDepth));
+
+  a_level_matches :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (RefPtrW + 1)'(wq_level) == ref_count_q);
+
+  a_grant_needs_request :
+  assert property (@(posedge clk_i) disable iff (checks_off) arb_wq_grant_i |-> wq_arb_valid_o);
+
+  a_request_is_head_write :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_arb_valid_o == ((ref_count_q != '0) && ref_head.write));
+
+  a_request_in_order :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_arb_valid_o |-> wq_arb_req_o.we && (wq_arb_req_o.addr == ref_head.addr) &&
+      (wq_arb_req_o.wdata == ref_head.codeword));
+
+  a_request_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_arb_valid_o && !arb_wq_grant_i |=> wq_arb_valid_o && $stable(
+      wq_arb_req_o
+  ));
+
+  a_credit_per_leave :
+  assert property (@(posedge clk_i) disable iff (checks_off) wq_seq_credit_o == ref_pop);
+
+  a_retire_in_order :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_retire_valid_o == (ref_pop && ref_head.last));
+
+  a_retire_fields :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_retire_valid_o |-> (wq_sched_retire_chan_o == ref_head.chan) &&
+      (wq_sched_retire_aborted_o == ref_head.aborted));
+
+  a_write_event :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_write_valid_o == (wq_arb_valid_o && arb_wq_grant_i));
+
+  a_write_chan :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_write_valid_o |-> (wq_sched_write_chan_o == ref_head.chan));
+
+  c_wq_full :
+  cover property (@(posedge clk_i) disable iff (checks_off) wq_level == ($clog2(
+      WqDepth + 1
+  ))'(WqDepth));
+
+  c_wq_no_write_leaves :
+  cover property (@(posedge clk_i) disable iff (checks_off) wq_seq_credit_o && !wq_arb_valid_o);
+
+  c_wq_write_waits :
+  cover property (@(posedge clk_i) disable iff (checks_off) wq_arb_valid_o && !arb_wq_grant_i);
+
+  c_wq_retire_aborted :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_retire_valid_o && wq_sched_retire_aborted_o);
+
+  c_wq_push_pop :
+  cover property (@(posedge clk_i) disable iff (checks_off) dp_wq_valid_i && wq_seq_credit_o);
+
+endmodule
+
+bind iv_write_queue iv_write_queue_checker u_iv_write_queue_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .dp_wq_valid_i            (dp_wq_valid_i),
+    .dp_wq_entry_i            (dp_wq_entry_i),
+    .wq_arb_valid_o           (wq_arb_valid_o),
+    .wq_arb_req_o             (wq_arb_req_o),
+    .arb_wq_grant_i           (arb_wq_grant_i),
+    .wq_seq_credit_o          (wq_seq_credit_o),
+    .wq_sched_retire_valid_o  (wq_sched_retire_valid_o),
+    .wq_sched_retire_chan_o   (wq_sched_retire_chan_o),
+    .wq_sched_retire_aborted_o(wq_sched_retire_aborted_o),
+    .wq_sched_write_valid_o   (wq_sched_write_valid_o),
+    .wq_sched_write_chan_o    (wq_sched_write_chan_o),
+    .head_valid_q             (head_valid_q),
+    .body_count_q             (body_count_q)
+);
