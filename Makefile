@@ -25,9 +25,14 @@ lint-format:
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "format: $$f"; fail=1; }; \
 	done; test $$fail -eq 0 && echo "verible format check: $(words $(SV_FILES)) files clean"
 
+# The top-level target tests append their measured figures to targets.txt;
+# they are printed whether or not the run passed.
 test:
 	mkdir -p $(BUILD)
-	$(PYTHON) -m pytest -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml tests
+	rm -f $(BUILD)/targets.txt
+	$(PYTHON) -m pytest -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml tests; \
+	  status=$$?; echo "measured targets (make test):"; cat $(BUILD)/targets.txt 2>/dev/null || echo "none recorded"; \
+	  exit $$status
 
 elab:
 	mkdir -p $(BUILD)/elab

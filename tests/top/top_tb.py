@@ -3,6 +3,7 @@ input, corner cases and the latency, slice-wait and scrub targets."""
 import os
 
 import cocotb
+from pathlib import Path
 import numpy as np
 from cocotb.handle import Immediate
 from cocotbext.wishbone.driver import WBOp, WishboneMaster
@@ -758,6 +759,17 @@ async def measure(env, chan, cmd):
     return env.irq_rise[chan] - push.resp_cycle
 
 
+TARGETS_FILE = Path(__file__).resolve().parents[2] / "build" / "targets.txt"
+
+
+def record_target(line):
+    """Log a measured figure and keep it for `make test` to print at the end."""
+    cocotb.log.info("target " + line)
+    TARGETS_FILE.parent.mkdir(parents=True, exist_ok=True)
+    with TARGETS_FILE.open("a") as handle:
+        handle.write(line + "\n")
+
+
 @cocotb.test()
 async def test_latency_targets(dut):
     env = await new_env(dut)
@@ -796,7 +808,7 @@ async def test_latency_targets(dut):
     await env.guarded(body(), 200_000)
     failed = []
     for kind, regs, cycles, target in results:
-        dut._log.info(f"target {kind:17s} R={regs:3d}: {cycles:4d} cycles (target {target})")
+        record_target(f"{kind:17s} R={regs:3d}: {cycles:4d} cycles (target {target})")
         if cycles > target:
             failed.append(f"{kind} R={regs}: {cycles} > {target}")
     env.finish()
@@ -869,9 +881,9 @@ async def test_slice_wait_and_scrub_sweep(dut):
     sweeps = [later - earlier for earlier, later in zip(sweep_starts, sweep_starts[1:])]
     worst_word = max(scrub_gaps) if scrub_gaps else (None, None)
     retired = sum(ch.retired for ch in env.model.chan)
-    dut._log.info(f"target slice wait: max {max_wait[0]} cycles (channel {max_wait[1]} at "
+    record_target(f"slice wait: max {max_wait[0]} cycles (channel {max_wait[1]} at "
                   f"{max_wait[2]}) over {len(waits)} waits, {retired} commands (target 400)")
-    dut._log.info(f"target scrub: sweeps {sweeps} cycles, worst per-word interval "
+    record_target(f"scrub: sweeps {sweeps} cycles, worst per-word interval "
                   f"{worst_word[0]} (word {worst_word[1]}) (target 40000)")
     env.finish()
     assert waits, "no slice waits observed"
