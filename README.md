@@ -60,7 +60,36 @@ The test command, which CI runs through `.ci/run`:
   boxes) and fails on any latch, combinational loop, undriven or multiply
   driven net, or any Yosys warning it cannot classify.
 
+## Measured targets
+
+Measured by `make test` (the `targets` group of `tests/top/test_top.py`, with
+the scrubber running), which prints them at the end of its run and fails when
+one is missed. Worst figures of the last run; cycles from the CMD_HI
+acknowledge to the DONE interrupt.
+
+| target (requirements) | limit | measured |
+|---|---|---|
+| element-wise command, R = 256 destination registers | 3R+24 = 792 | 789 |
+| element-wise command, R = 64 | 216 | 203 |
+| dot product, R = 256 source registers | 2R+24 = 536 | 531 |
+| dot product, R = 64 | 152 | 141 |
+| longest wait between a channel's slices, eight channels saturated | 400 | 342 |
+| scrub sweep of all 512 words | 40,000 | 32,768 |
+
+Timing closure at 75 MHz (slow corner) has not been run through place and
+route; see the known issues.
+
 ## Known issues
 
 - The gather/scatter address unit is not built: GATHER and SCATTER commands
-  are rejected with ILLEGAL.
+  are rejected with ILLEGAL, and the sticky flags GATHER_OOR/SCATTER_OOR and
+  the FLAG interrupt have no source yet.
+- No place-and-route run yet (`make pnr` does not exist): 75 MHz at the slow
+  corner is not shown. A pre-layout estimate puts the lane datapath's first
+  stage (operand select and SIMD multiply) at about zero slack; it may need a
+  second stage.
+- Coverage, formal proofs and mutation testing (the requirements' second CI
+  tier) are not built yet.
+- The element-wise latency has 3 cycles of margin at R = 256 (789 of 792);
+  fix write-backs caused by upsets during a command take port slots too and
+  can use that margin up.
