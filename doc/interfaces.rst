@@ -98,7 +98,11 @@ iv_group_checker #(CHANNELS, NREG)
   Candidate: ``input sched_chk_valid_i``, ``input [2:0] sched_chk_chan_i``,
   ``input cmd_t sched_chk_cmd_i``, ``input sched_chk_ecc_err_i``.
   Active commands: ``input [CHANNELS-1:0] sched_chk_active_i``,
-  ``input cmd_ranges_t sched_chk_ranges_i [CHANNELS]``.
+  ``input [CHANNELS-1:0] sched_chk_reserved_i`` (channels holding a
+  reservation older than the candidate's), ``input cmd_ranges_t
+  sched_chk_ranges_i [CHANNELS]`` (the running command's ranges, or the
+  reserved ranges of a waiting channel). Hazards are checked against
+  ``active | reserved``; the pool window query against ``active`` only.
   Verdict (combinational, same cycle): ``output chk_verdict_e
   chk_sched_verdict_o``, ``output err_e chk_sched_err_o``,
   ``output cmd_info_t chk_sched_info_o``, ``output cmd_ranges_t

@@ -202,12 +202,20 @@ first that fails decides.
    may overlap (its one write follows its last read).
 6. Hazard (wait, not an error): a used source overlaps the vd of another
    channel's active command, or vd overlaps any used range of another
-   channel's active command.
+   channel's active command. The same test runs against every *older
+   reservation*: a command that was answered WAIT keeps its ranges reserved
+   while it waits, and a candidate whose own reservation is younger (or who
+   has none yet) also waits if it conflicts with an older one.
 
 A command that starts is visible to the next cycle's check, so two
 conflicting commands never both start. A started command never waits on
-anything but the port: the engine cannot deadlock, and a waiting command
-starts once the conflicting one retires.
+anything but the port. Waiting commands are served in the order they first
+waited: the oldest reservation depends only on running commands, which
+retire, so a waiting command starts once the commands it conflicts with have
+retired, and a stream of later commands on another channel cannot overtake it
+(without the reservation, a writer channel's next command would win the start
+race after every retire). The engine cannot deadlock: reservations are totally
+ordered by age and running commands never wait.
 
 6. Errors and status
 ====================
@@ -260,8 +268,9 @@ offset  register        type  fields
                               4 halted); [7:4] ERR_CODE; [9:8] FLAGS (8 GATHER_OOR,
                               9 SCATTER_OOR); [15:12] FIFO_LEVEL; [16] FIFO_FULL;
                               [31:24] TAG of the active or last command; [44:32]
-                              PROGRESS (next step); [60:48] WRITTEN (registers written
-                              by the active command)
+                              PROGRESS (next step, as saved at the channel's last slice
+                              switch); [60:48] WRITTEN (registers written by the
+                              active command, live)
 0x18    ERR_DETAIL      RO    [3:0] code; [15:8] tag; [28:16] destination registers
                               written (scatter: elements) by the failed command
 0x20    IRQ_STATUS      W1C   [0] DONE (retired without error); [1] ERROR (rejected or
@@ -322,12 +331,18 @@ exactly one ACK or ERR, in order.
    register     accept   ACK/ERR
    pool window  accept   STALL=1  STALL=1  ACK/ERR  STALL=0
 
-Register accesses answer in the next cycle, one per cycle back to back. A pool
+Register accesses answer in the next cycle, one per cycle back to back.
+STALL is high while the block is in reset (including the two cycles of the
+reset synchroniser), so no request is accepted that could not be answered. A pool
 window access holds STALL from the next cycle until its response. A read's
 response comes three cycles after its port grant (grant, macro, capture,
 decode); a write's in the cycle after its grant. A window write is checked
-against the active commands' ranges in every cycle it waits, so a command that
-starts meanwhile turns it into ERR_O before it can reach the port. CYC dropped
+against the active commands' ranges in every cycle it waits; the port request
+is a flop, so the check of one cycle decides the request of the next. A write
+granted in the cycle a command starts, or in the cycle after, lands before that
+command's first pool access (which comes two cycles after its start at the
+earliest) and so behaves as a write made before the command; a later one gets
+ERR_O. CYC dropped
 before the grant abandons the access (no pool access, no response); dropped
 after the grant, the access completes and its response is dropped. A push to
 CMD_HI writes the FIFO in the accept cycle; its ACK is the *push acknowledge*
