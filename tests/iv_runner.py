@@ -35,7 +35,8 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     `test_module` is importable from `test_dir` (default: tests/unit).
     Raises (through the cocotb runner) when any cocotb test fails.
     """
-    build_dir = ROOT / "build" / name
+    # IV_BUILD_ROOT lets parallel runs of the same test use separate folders.
+    build_dir = Path(os.environ.get("IV_BUILD_ROOT", ROOT / "build")) / name
     module_dir = Path(test_dir) if test_dir else TESTS / "unit"
     runner = get_runner("verilator")
     runner.build(

@@ -1,79 +1,174 @@
-// Top-level invariants of the pool port, checked with every unit in place:
-// one access per cycle, the starvation bounds, zeroize before any user access.
+// Top-level invariants with every unit in place: one pool access per cycle,
+// the starvation bounds, zeroize first, STALL in reset, and every command
+// access inside its own channel's ranges and outside every other channel's.
 module iron_vector_checker
   import iv_pkg::*;
-(
-    input logic              clk_i,
-    input logic              rst_sync_n,
-    input logic [NumSrc-1:0] arb_src_grant,
-    input logic              bus_arb_valid,
-    input logic              scrub_due,
-    input logic              init_done,
-    input logic              port_grant_valid,
-    input logic              seq_obs_valid,
-    input logic [ ChanW-1:0] seq_obs_chan
+#(
+    parameter int unsigned CHANNELS = 8
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       rst_sync_n,
+    input logic        [  NumSrc-1:0] arb_src_grant,
+    input logic                       bus_arb_valid,
+    input logic                       scrub_due,
+    input logic                       init_done,
+    input logic                       grant_valid,
+    input logic        [RegAddrW-1:0] grant_addr,
+    input logic        [   ChanW-1:0] grant_chan,
+    input logic                       seq_obs_valid,
+    input logic        [   ChanW-1:0] seq_obs_chan,
+    input logic                       wq_sched_write_valid,
+    input logic        [   ChanW-1:0] wq_sched_write_chan,
+    input logic        [CHANNELS-1:0] sched_chk_active,
+    input cmd_ranges_t                sched_chk_ranges    [CHANNELS]
 );
 
   localparam int unsigned ScrubBound = 8;
   localparam int unsigned BusBound = 16;
+  // Random initial state may present a clock edge before any reset; the
+  // checks arm only once a reset has been seen.
+  localparam logic [31:0] ArmedKey = 32'hA5C3_5A3C;
+
+  logic        reset_active;
+  logic [31:0] armed_q;
+
+  assign reset_active = !rst_sync_n || (armed_q != ArmedKey);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= ArmedKey;
+    end else begin
+      armed_q <= armed_q;
+    end
+  end
+
+  function automatic logic in_range(input range_t range, input logic [RegAddrW-1:0] addr);
+    return range.valid && (addr >= range.head) && (addr <= range.tail);
+  endfunction
+
+  function automatic logic in_any(input cmd_ranges_t ranges, input logic [RegAddrW-1:0] addr);
+    return in_range(ranges.vd, addr) || in_range(ranges.vs1, addr) || in_range(ranges.vs2, addr);
+  endfunction
+
+  // Command reads and write-queue writes against the running commands.
+  logic cmd_read_outside;
+  logic wq_write_outside;
+  logic wq_write_foreign;
+  logic cmd_read_grant;
+  logic wq_write_grant;
+
+  assign cmd_read_grant = arb_src_grant[SRC_CMD];
+  assign wq_write_grant = arb_src_grant[SRC_WQ] && wq_sched_write_valid;
+
+  always_comb begin
+    cmd_read_outside = 1'b0;
+    wq_write_outside = 1'b0;
+    wq_write_foreign = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (cmd_read_grant && (32'(grant_chan) == chan)) begin
+        cmd_read_outside = !sched_chk_active[chan] || !in_any(sched_chk_ranges[chan], grant_addr);
+      end
+      if (wq_write_grant && (32'(wq_sched_write_chan) == chan)) begin
+        wq_write_outside = !sched_chk_active[chan] ||
+            !in_range(sched_chk_ranges[chan].vd, grant_addr);
+      end
+      if (wq_write_grant && (32'(wq_sched_write_chan) != chan) && sched_chk_active[chan] && in_any(
+              sched_chk_ranges[chan], grant_addr
+          )) begin
+        wq_write_foreign = 1'b1;
+      end
+    end
+  end
 
   a_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) $onehot0(arb_src_grant));
+  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(arb_src_grant));
 
   a_grant_matches_port :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) port_grant_valid == (|arb_src_grant));
+  assert property (@(posedge clk_i) disable iff (reset_active) grant_valid == (|arb_src_grant));
+
+  a_cmd_read_in_own_range :
+  assert property (@(posedge clk_i) disable iff (reset_active) !cmd_read_outside);
+
+  a_wq_write_in_own_vd :
+  assert property (@(posedge clk_i) disable iff (reset_active) !wq_write_outside);
+
+  a_wq_write_not_in_other_channel :
+  assert property (@(posedge clk_i) disable iff (reset_active) !wq_write_foreign);
 
   // Consecutive cycles a requester has waited; a request may be withdrawn
   // (a bus access abandoned by CYC), which restarts the count.
   logic [7:0] scrub_wait_q;
   logic [7:0] bus_wait_q;
+  logic       scrub_waiting;
+  logic       bus_waiting;
+
+  assign scrub_waiting = scrub_due && !arb_src_grant[SRC_SCRUB];
+  assign bus_waiting   = init_done && bus_arb_valid && !arb_src_grant[SRC_BUS];
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       scrub_wait_q <= '0;
       bus_wait_q   <= '0;
     end else begin
-      scrub_wait_q <= (scrub_due && !arb_src_grant[SRC_SCRUB]) ? scrub_wait_q + 8'd1 : '0;
-      bus_wait_q   <= (init_done && bus_arb_valid && !arb_src_grant[SRC_BUS]) ? bus_wait_q + 8'd1 : '0;
+      scrub_wait_q <= scrub_waiting ? scrub_wait_q + 8'd1 : '0;
+      bus_wait_q   <= bus_waiting ? bus_wait_q + 8'd1 : '0;
     end
   end
 
   a_scrub_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) scrub_wait_q <= 8'(ScrubBound));
+  assert property (@(posedge clk_i) disable iff (reset_active) scrub_wait_q <= 8'(ScrubBound));
 
   a_bus_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) bus_wait_q <= 8'(BusBound));
+  assert property (@(posedge clk_i) disable iff (reset_active) bus_wait_q <= 8'(BusBound));
 
   a_zeroize_first :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+  assert property (@(posedge clk_i) disable iff (reset_active)
       !init_done |-> !(arb_src_grant[SRC_CMD] || arb_src_grant[SRC_BUS] || arb_src_grant[SRC_WQ]));
 
   c_scrub_waits :
-  cover property (@(posedge clk_i) disable iff (!rst_sync_n)
-      scrub_due && !arb_src_grant[SRC_SCRUB]);
-
-  // A slice switch between channels, seen from the sequencer's current slice.
-  c_seq_switch :
-  cover property (@(posedge clk_i) disable iff (!rst_sync_n) seq_obs_valid && $past(
-      seq_obs_valid
-  ) && seq_obs_chan != $past(
-      seq_obs_chan
-  ));
+  cover property (@(posedge clk_i) disable iff (reset_active) scrub_waiting);
 
   c_bus_waits :
-  cover property (@(posedge clk_i) disable iff (!rst_sync_n)
-      bus_arb_valid && !arb_src_grant[SRC_BUS]);
+  cover property (@(posedge clk_i) disable iff (reset_active) bus_waiting);
+
+  // A slice switch between channels, seen from the sequencer's current slice.
+  logic             seq_obs_valid_q;
+  logic [ChanW-1:0] seq_obs_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      seq_obs_valid_q <= 1'b0;
+      seq_obs_chan_q  <= '0;
+    end else begin
+      seq_obs_valid_q <= seq_obs_valid;
+      seq_obs_chan_q  <= seq_obs_chan;
+    end
+  end
+
+  c_seq_switch_top :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      seq_obs_valid && seq_obs_valid_q && (seq_obs_chan != seq_obs_chan_q));
 
 endmodule
 
-bind iron_vector iron_vector_checker u_iron_vector_checker (
-    .clk_i           (clk_i),
-    .rst_sync_n      (rst_sync_n),
-    .arb_src_grant   (arb_src_grant),
-    .bus_arb_valid   (src_arb_valid[SRC_BUS]),
-    .scrub_due       (scrub_due),
-    .init_done       (init_done),
-    .port_grant_valid(arb_pool_grant.valid),
-    .seq_obs_valid   (seq_obs_valid),
-    .seq_obs_chan    (seq_obs_chan)
+bind iron_vector iron_vector_checker #(
+    .CHANNELS(CHANNELS)
+) u_iron_vector_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .rst_sync_n          (rst_sync_n),
+    .arb_src_grant       (arb_src_grant),
+    .bus_arb_valid       (src_arb_valid[SRC_BUS]),
+    .scrub_due           (scrub_due),
+    .init_done           (init_done),
+    .grant_valid         (arb_pool_grant.valid),
+    .grant_addr          (arb_pool_grant.addr),
+    .grant_chan          (arb_pool_grant.tag.chan),
+    .seq_obs_valid       (seq_obs_valid),
+    .seq_obs_chan        (seq_obs_chan),
+    .wq_sched_write_valid(wq_sched_write_valid),
+    .wq_sched_write_chan (wq_sched_write_chan),
+    .sched_chk_active    (sched_chk_active),
+    .sched_chk_ranges    (sched_chk_ranges)
 );
