@@ -37,7 +37,7 @@ An unsupported value stops elaboration with an error.
 | `tests/model/` | Python reference model and Hsiao code |
 | `tests/sram_models/` | the project's behavioural models of the SRAM macros |
 | `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere |
-| `flow/` | elaboration check, macro black boxes |
+| `flow/` | elaboration check, macro black boxes, OpenROAD flow settings (`config.mk`, `constraint.sdc`, `pdn.tcl`) |
 | `doc/` | specification |
 
 ## Running
@@ -76,18 +76,28 @@ acknowledge to the DONE interrupt.
 | longest wait between a channel's slices, eight channels saturated | 400 | 342 |
 | scrub sweep of all 512 words | 40,000 | 32,768 |
 
-Timing closure at 75 MHz (slow corner) has not been run through place and
-route; see the known issues.
+Timing closure at 75 MHz (slow corner) has not been shown; see the known
+issues.
 
 ## Known issues
 
 - The gather/scatter address unit is not built: GATHER and SCATTER commands
   are rejected with ILLEGAL, and the sticky flags GATHER_OOR/SCATTER_OOR and
   the FLAG interrupt have no source yet.
-- No place-and-route run yet (`make pnr` does not exist): 75 MHz at the slow
-  corner is not shown. A pre-layout estimate puts the lane datapath's first
-  stage (operand select and SIMD multiply) at about zero slack; it may need a
-  second stage.
+- Timing closure at 75 MHz is not shown. There is no `make pnr` yet; one
+  run of the stock flow through synthesis and floorplan (`flow/config.mk`,
+  `flow/constraint.sdc`, started by hand on an earlier snapshot of the RTL)
+  met 13.333 ns at the slow corner only with ideal wires and re-buffered
+  fanout, worst slack +0.48 ns, and 5,652 of 17,837 endpoints under 2 ns of
+  slack. The longest paths: the lane datapath's first stage (per-channel
+  command select, operand select and the 16x16 multiply), the CMD_HI push
+  decode into the FIFO payload write enables, the start check (candidate
+  through the group checker into the channel state), and the dot-product sum
+  into the encoder. Real wires will make them negative; they need RTL
+  changes (earlier operand selection, pre-decoded push enables, a registered
+  verdict or pre-computed tails).
+- Place and route, the flop-count check on the synthesised netlist and the
+  gate-level reset check from unknown state have not been run.
 - Coverage, formal proofs and mutation testing (the requirements' second CI
   tier) are not built yet.
 - The element-wise latency has 3 cycles of margin at R = 256 (789 of 792);
