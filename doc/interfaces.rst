@@ -154,7 +154,8 @@ iv_access_seq #(SLICE)
   ``output seq_arb_valid_o``, ``output pool_req_t seq_arb_req_o`` (from
   flops), ``input arb_seq_grant_i``, ``input wq_seq_credit_i`` (an entry
   left the write queue), ``output seq_obs_valid_o``, ``output [2:0]
-  seq_obs_chan_o`` (channel of the current slice, for measurement).
+  seq_obs_chan_o`` (channel of the current slice, for measurement),
+  ``output tmr_mismatch_o`` (control state is TMR).
   Read order of step k: VS1 (vs1_head + k), then VS2 (vs2_head + k) unless
   scalar form or vs1_head == vs2_head, then VD (the destination) only for
   the last step of an element-wise command whose last register is partial.
@@ -177,7 +178,8 @@ iv_write_queue
   ``input arb_wq_grant_i``, ``output wq_seq_credit_o`` (pulse per entry
   leaving), ``output wq_sched_retire_valid_o``, ``output [2:0]
   wq_sched_retire_chan_o``, ``output wq_sched_retire_aborted_o``,
-  ``output wq_sched_write_valid_o``, ``output [2:0] wq_sched_write_chan_o``.
+  ``output wq_sched_write_valid_o``, ``output [2:0] wq_sched_write_chan_o``,
+  ``output tmr_mismatch_o`` (pointers, count and entry control are TMR).
   In order, WqDepth entries; an entry without a write leaves without a port
   access.
 

@@ -23,7 +23,8 @@ module iv_access_seq
     input  logic                         wq_seq_credit_i,
     // Observation: channel of the current slice
     output logic                         seq_obs_valid_o,
-    output logic       [      ChanW-1:0] seq_obs_chan_o
+    output logic       [      ChanW-1:0] seq_obs_chan_o,
+    output logic                         tmr_mismatch_o
 );
 
   if (SLICE < 1) begin : gen_bad_slice
@@ -39,18 +40,59 @@ module iv_access_seq
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
+  // Every register that steers the read stream, the credits or the reports is
+  // a TMR register: one upset there could issue reads past a command, lose or
+  // mint credits, or drop a report, and so hang a channel or the engine. Only
+  // the report fields, live for the one cycle of their valid pulse, are plain.
+
+  // A context as the sequencer holds it: the decoded command less its tag and
+  // scalar, which the read stream does not use, and the next step to issue.
+  typedef struct packed {
+    logic [ChanW-1:0]    chan;
+    exe_e                exe;
+    logic                ew16;
+    logic                scalar_form;
+    logic [RegAddrW-1:0] vd_head;
+    logic [RegAddrW-1:0] vs1_head;
+    logic [RegAddrW-1:0] vs2_head;
+    logic [StepW-1:0]    nsteps;
+    logic [LaneCntW-1:0] last_lanes;
+    logic [StepW-1:0]    next_step;
+  } seq_ctx_t;
+
+  // The request register holds a read: address and tag (no write data).
+  typedef struct packed {
+    logic [RegAddrW-1:0] addr;
+    cmd_tag_t            tag;
+  } seq_req_t;
+
+  function automatic seq_ctx_t held_ctx(input slice_ctx_t ctx);
+    seq_ctx_t held;
+    held.chan        = ctx.chan;
+    held.exe         = ctx.info.exe;
+    held.ew16        = ctx.info.ew16;
+    held.scalar_form = ctx.info.scalar_form;
+    held.vd_head     = ctx.info.vd_head;
+    held.vs1_head    = ctx.info.vs1_head;
+    held.vs2_head    = ctx.info.vs2_head;
+    held.nsteps      = ctx.info.nsteps;
+    held.last_lanes  = ctx.info.last_lanes;
+    held.next_step   = ctx.next_step;
+    return held;
+  endfunction
+
   // Current context: next_step is the step being issued, cur_phase_q the
   // operand of its next read.
   logic                      cur_valid_q;
-  slice_ctx_t                cur_ctx_q;
+  seq_ctx_t                  cur_ctx_q;
   opnd_e                     cur_phase_q;
   logic       [  SliceW-1:0] slice_cnt_q;  // steps finished in this slice
 
   logic                      pre_valid_q;
-  slice_ctx_t                pre_ctx_q;
+  seq_ctx_t                  pre_ctx_q;
 
-  logic                      req_valid_q;
-  pool_req_t                 req_q;
+  logic                      seq_arb_valid_q;
+  seq_req_t                  seq_arb_req_q;
 
   logic       [ CreditW-1:0] credit_q;
 
@@ -77,7 +119,19 @@ module iv_access_seq
   logic       [RegAddrW-1:0] rd_head;
   pool_req_t                 rd_req;
 
-  assign cur_info = cur_ctx_q.info;
+  // The decoded command in its package form (tag and scalar are not held).
+  always_comb begin
+    cur_info             = '0;
+    cur_info.exe         = cur_ctx_q.exe;
+    cur_info.ew16        = cur_ctx_q.ew16;
+    cur_info.scalar_form = cur_ctx_q.scalar_form;
+    cur_info.vd_head     = cur_ctx_q.vd_head;
+    cur_info.vs1_head    = cur_ctx_q.vs1_head;
+    cur_info.vs2_head    = cur_ctx_q.vs2_head;
+    cur_info.nsteps      = cur_ctx_q.nsteps;
+    cur_info.last_lanes  = cur_ctx_q.last_lanes;
+  end
+
   assign cur_step = cur_ctx_q.next_step;
 
   assign need_vs2 = !cur_info.scalar_form && (cur_info.vs1_head != cur_info.vs2_head);
@@ -125,55 +179,77 @@ module iv_access_seq
   // ---------------------------------------------------------------------------
   // Issue, slice end, switch, abort
   // ---------------------------------------------------------------------------
-  logic abort_cur;
-  logic abort_pre;
-  logic abort_req;
-  logic abort_open;
-  logic credit_free;
-  logic req_load_en;
-  logic rd_avail;
-  logic rd_load;
-  logic step_take;
-  logic step_done;
-  logic all_issued;
-  logic slice_full;
-  logic pre_live;
-  logic cur_switch;
-  logic cur_leave;
-  logic cur_free;
-  logic pre_drop;
-  logic pre_move;
-  logic ctx_accept;
-  logic ctx_direct;
-  logic ctx_to_pre;
-  logic cur_load;
-  logic step_commit;
-  logic credit_refund;
+  logic                   abort_cur;
+  logic                   abort_pre;
+  logic                   abort_req;
+  logic                   abort_open;
+  logic                   credit_free;
+  logic                   req_load_en;
+  logic                   rd_avail;
+  logic                   rd_load;
+  logic                   step_take;
+  logic                   step_done;
+  logic                   all_issued;
+  logic                   slice_full;
+  logic                   pre_live;
+  logic                   cur_switch;
+  logic                   cur_leave;
+  logic                   cur_free;
+  logic                   pre_drop;
+  logic                   pre_move;
+  logic                   ctx_accept;
+  logic                   ctx_direct;
+  logic                   ctx_to_pre;
+  logic                   cur_load;
+  logic                   step_commit;
+  logic                   credit_refund;
+
+  // Mismatch flags of the TMR registers, ORed into tmr_mismatch_o for the
+  // global counter.
+  logic                   abort_hold_mismatch;
+  logic                   cur_valid_mismatch;
+  logic                   cur_ctx_mismatch;
+  logic                   cur_phase_mismatch;
+  logic                   slice_cnt_mismatch;
+  logic                   pre_valid_mismatch;
+  logic                   pre_ctx_mismatch;
+  logic                   req_valid_mismatch;
+  logic                   req_mismatch;
+  logic                   credit_mismatch;
+  logic                   open_mismatch;
+  logic                   open_chan_mismatch;
+  logic                   rpt_valid_mismatch;
 
   // An abort stays in force one cycle past the scheduler's level, so a preload
   // whose drop waits a cycle for the report slot goes even if the command has
   // retired meanwhile.
   logic [MaxChannels-1:0] abort_hold_q;
   logic [MaxChannels-1:0] abort_chan;
+  logic                   abort_hold_en;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_hold_q <= '0;
-    end else begin
-      abort_hold_q <= sched_seq_abort_i;
-    end
-  end
+  assign abort_hold_en = (sched_seq_abort_i != '0) || (abort_hold_q != '0);
+
+  iv_tmr_reg #(
+      .WIDTH(MaxChannels)
+  ) u_abort_hold (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (abort_hold_en),
+      .d_i       (sched_seq_abort_i),
+      .q_o       (abort_hold_q),
+      .mismatch_o(abort_hold_mismatch)
+  );
 
   assign abort_chan = sched_seq_abort_i | abort_hold_q;
 
   assign abort_cur = cur_valid_q && abort_chan[cur_ctx_q.chan];
   assign abort_pre = pre_valid_q && abort_chan[pre_ctx_q.chan];
-  assign abort_req = req_valid_q && abort_chan[req_q.tag.chan];
+  assign abort_req = seq_arb_valid_q && abort_chan[seq_arb_req_q.tag.chan];
   assign abort_open = open_q && abort_chan[open_chan_q];
 
   // A step starts only with a free credit; its later reads need none.
   assign credit_free = (credit_q != '0);
-  assign req_load_en = !req_valid_q || arb_seq_grant_i;
+  assign req_load_en = !seq_arb_valid_q || arb_seq_grant_i;
   assign rd_avail = cur_valid_q && !abort_cur && ((cur_phase_q != OPND_VS1) || credit_free);
   assign rd_load = req_load_en && rd_avail;
   assign step_take = rd_load && (cur_phase_q == OPND_VS1);
@@ -201,112 +277,209 @@ module iv_access_seq
   // ---------------------------------------------------------------------------
   // Context registers
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-    end else if (cur_load || cur_leave) begin
-      cur_valid_q <= cur_load;
+  logic                         cur_valid_en;
+  logic                         cur_ctx_en;
+  seq_ctx_t                     cur_ctx_d;
+  logic                         cur_phase_en;
+  opnd_e                        cur_phase_d;
+  logic     [$bits(opnd_e)-1:0] cur_phase_vote;
+  logic                         slice_cnt_en;
+  logic     [       SliceW-1:0] slice_cnt_d;
+  logic                         pre_valid_en;
+
+  assign cur_valid_en = cur_load || cur_leave;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_cur_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (cur_valid_en),
+      .d_i       (cur_load),
+      .q_o       (cur_valid_q),
+      .mismatch_o(cur_valid_mismatch)
+  );
+
+  // A load takes the preload or the offered context; an issued step moves the
+  // step counter on.
+  assign cur_ctx_en = cur_load || step_done;
+
+  always_comb begin
+    if (pre_move) begin
+      cur_ctx_d = pre_ctx_q;
+    end else if (ctx_direct) begin
+      cur_ctx_d = held_ctx(sched_seq_ctx_i);
+    end else begin
+      cur_ctx_d           = cur_ctx_q;
+      cur_ctx_d.next_step = cur_step + StepW'(1);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cur_load) begin
-      cur_ctx_q <= pre_move ? pre_ctx_q : sched_seq_ctx_i;
-    end else if (step_done) begin
-      cur_ctx_q.next_step <= cur_step + StepW'(1);
-    end
-  end
+  iv_tmr_reg #(
+      .WIDTH($bits(seq_ctx_t))
+  ) u_cur_ctx (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (cur_ctx_en),
+      .d_i       (cur_ctx_d),
+      .q_o       (cur_ctx_q),
+      .mismatch_o(cur_ctx_mismatch)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_phase_q <= OPND_VS1;
-    end else if (cur_load || step_done) begin
-      cur_phase_q <= OPND_VS1;
-    end else if (rd_load) begin
-      cur_phase_q <= rd_next_phase;
-    end
-  end
+  assign cur_phase_en = cur_load || rd_load;
+  assign cur_phase_d  = (cur_load || step_done) ? OPND_VS1 : rd_next_phase;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slice_cnt_q <= '0;
-    end else if (cur_load) begin
-      slice_cnt_q <= '0;
-    end else if (step_done) begin
-      slice_cnt_q <= slice_full ? '0 : slice_cnt_q + SliceW'(1);
-    end
-  end
+  iv_tmr_reg #(
+      .WIDTH($bits(opnd_e)),
+      .RESET_VALUE(OPND_VS1)
+  ) u_cur_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (cur_phase_en),
+      .d_i       (cur_phase_d),
+      .q_o       (cur_phase_vote),
+      .mismatch_o(cur_phase_mismatch)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_valid_q <= 1'b0;
-    end else if (ctx_to_pre || pre_move || pre_drop) begin
-      pre_valid_q <= ctx_to_pre;
-    end
-  end
+  assign cur_phase_q  = opnd_e'(cur_phase_vote);
 
-  always_ff @(posedge clk_i) begin
-    if (ctx_to_pre) begin
-      pre_ctx_q <= sched_seq_ctx_i;
-    end
-  end
+  assign slice_cnt_en = cur_load || step_done;
+  assign slice_cnt_d  = (cur_load || slice_full) ? '0 : slice_cnt_q + SliceW'(1);
+
+  iv_tmr_reg #(
+      .WIDTH(SliceW)
+  ) u_slice_cnt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (slice_cnt_en),
+      .d_i       (slice_cnt_d),
+      .q_o       (slice_cnt_q),
+      .mismatch_o(slice_cnt_mismatch)
+  );
+
+  assign pre_valid_en = ctx_to_pre || pre_move || pre_drop;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_pre_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (pre_valid_en),
+      .d_i       (ctx_to_pre),
+      .q_o       (pre_valid_q),
+      .mismatch_o(pre_valid_mismatch)
+  );
+
+  iv_tmr_reg #(
+      .WIDTH($bits(seq_ctx_t))
+  ) u_pre_ctx (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (ctx_to_pre),
+      .d_i       (held_ctx(sched_seq_ctx_i)),
+      .q_o       (pre_ctx_q),
+      .mismatch_o(pre_ctx_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Request register: loaded when empty or granted; an aborted request that
   // was not granted leaves it empty for a cycle.
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load_en) begin
-      req_valid_q <= rd_load;
-    end else if (abort_req) begin
-      req_valid_q <= 1'b0;
-    end
-  end
+  logic     seq_arb_valid_en;
+  seq_req_t seq_arb_req_d;
 
-  always_ff @(posedge clk_i) begin
-    if (rd_load) begin
-      req_q <= rd_req;
-    end
-  end
+  assign seq_arb_valid_en = req_load_en || abort_req;
 
-  assign seq_arb_valid_o = req_valid_q;
-  assign seq_arb_req_o = req_q;
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_seq_arb_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (seq_arb_valid_en),
+      .d_i       (rd_load),
+      .q_o       (seq_arb_valid_q),
+      .mismatch_o(req_valid_mismatch)
+  );
+
+  assign seq_arb_req_d.addr = rd_req.addr;
+  assign seq_arb_req_d.tag  = rd_req.tag;
+
+  iv_tmr_reg #(
+      .WIDTH($bits(seq_req_t))
+  ) u_seq_arb_req (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (rd_load),
+      .d_i       (seq_arb_req_d),
+      .q_o       (seq_arb_req_q),
+      .mismatch_o(req_mismatch)
+  );
+
+  assign seq_arb_valid_o = seq_arb_valid_q;
+
+  always_comb begin
+    seq_arb_req_o      = '0;
+    seq_arb_req_o.we   = 1'b0;
+    seq_arb_req_o.addr = seq_arb_req_q.addr;
+    seq_arb_req_o.tag  = seq_arb_req_q.tag;
+  end
 
   // ---------------------------------------------------------------------------
   // Credits
   // ---------------------------------------------------------------------------
-  assign step_commit = req_valid_q && arb_seq_grant_i && req_q.tag.step_end;
+  logic               credit_en;
+  logic [CreditW-1:0] credit_d;
+  logic               open_en;
+
+  assign step_commit = seq_arb_valid_q && arb_seq_grant_i && seq_arb_req_q.tag.step_end;
   assign credit_refund = abort_open && !step_commit;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= CreditW'(WqDepth);
-    end else if (step_take || wq_seq_credit_i || credit_refund) begin
-      credit_q <= credit_q - CreditW'(step_take) + CreditW'(wq_seq_credit_i) +
-          CreditW'(credit_refund);
-    end
-  end
+  assign credit_en = step_take || wq_seq_credit_i || credit_refund;
+  assign credit_d = credit_q - CreditW'(step_take) + CreditW'(wq_seq_credit_i) +
+      CreditW'(credit_refund);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= 1'b0;
-    end else if (step_take || step_commit || credit_refund) begin
-      open_q <= step_take;
-    end
-  end
+  iv_tmr_reg #(
+      .WIDTH(CreditW),
+      .RESET_VALUE(CreditW'(WqDepth))
+  ) u_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (credit_en),
+      .d_i       (credit_d),
+      .q_o       (credit_q),
+      .mismatch_o(credit_mismatch)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (step_take) begin
-      open_chan_q <= cur_ctx_q.chan;
-    end
-  end
+  assign open_en = step_take || step_commit || credit_refund;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_open (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (open_en),
+      .d_i       (step_take),
+      .q_o       (open_q),
+      .mismatch_o(open_mismatch)
+  );
+
+  iv_tmr_reg #(
+      .WIDTH(ChanW)
+  ) u_open_chan (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (step_take),
+      .d_i       (cur_ctx_q.chan),
+      .q_o       (open_chan_q),
+      .mismatch_o(open_chan_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
   slice_rpt_t rpt_d;
+  logic       rpt_load;
+  logic       rpt_valid_en;
 
   always_comb begin
     if (cur_leave) begin
@@ -320,16 +493,22 @@ module iv_access_seq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rpt_valid_q <= 1'b0;
-    end else begin
-      rpt_valid_q <= cur_leave || pre_drop;
-    end
-  end
+  assign rpt_load     = cur_leave || pre_drop;
+  assign rpt_valid_en = rpt_load || rpt_valid_q;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_rpt_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (rpt_valid_en),
+      .d_i       (rpt_load),
+      .q_o       (rpt_valid_q),
+      .mismatch_o(rpt_valid_mismatch)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (cur_leave || pre_drop) begin
+    if (rpt_load) begin
       rpt_q <= rpt_d;
     end
   end
@@ -340,8 +519,14 @@ module iv_access_seq
   assign seq_obs_valid_o       = cur_valid_q;
   assign seq_obs_chan_o        = cur_ctx_q.chan;
 
-  // Decoded fields the read stream does not need.
+  // Decoded fields the read stream does not need, the write fields of a read
+  // (constant; the request register holds address and tag only).
   logic unused_info;
-  assign unused_info = ^{cur_info.tag, cur_info.scalar};
+  assign unused_info = ^{cur_info.tag, cur_info.scalar, sched_seq_ctx_i.info.tag,
+                         sched_seq_ctx_i.info.scalar, rd_req.we, rd_req.wdata};
+  assign tmr_mismatch_o = abort_hold_mismatch | cur_valid_mismatch | cur_ctx_mismatch |
+      cur_phase_mismatch | slice_cnt_mismatch | pre_valid_mismatch | pre_ctx_mismatch |
+      req_valid_mismatch | req_mismatch | credit_mismatch | open_mismatch | open_chan_mismatch |
+      rpt_valid_mismatch;
 
 endmodule

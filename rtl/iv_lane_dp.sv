@@ -136,13 +136,23 @@ module iv_lane_dp
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      col_poison_q <= 1'b0;
-    end else if (col_poison_en) begin
-      col_poison_q <= pool_dp_rsp_i.uncorrectable || (col_vs2_en && col_poison_q);
-    end
-  end
+  // The poison bits are control state in TMR registers: a lost poison would
+  // let a corrupt operand be written, a spurious one would abort a command.
+  logic col_poison_d;
+  logic col_poison_mismatch;
+
+  assign col_poison_d = pool_dp_rsp_i.uncorrectable || (col_vs2_en && col_poison_q);
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_col_poison (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (col_poison_en),
+      .d_i       (col_poison_d),
+      .q_o       (col_poison_q),
+      .mismatch_o(col_poison_mismatch)
+  );
 
   // The step_end response supplies its own word directly.
   assign vs1_word_ex1 = (rsp_tag_ex1.opnd == OPND_VS1) ? pool_dp_rsp_i.data : col_vs1_q;
@@ -214,12 +224,32 @@ module iv_lane_dp
   logic [   DataW-1:0] addend_ex2_q;
   logic [   DataW-1:0] vd_word_ex2_q;
   logic [   Bytes-1:0] lane_mask_ex2_q;
+  // One-hot accumulator select, zero for a command's first step (a fresh
+  // sum): decoded here so EX2 selects the running sum straight from flops.
+  logic [CHANNELS-1:0] acc_sel_ex2_q;
+  logic [CHANNELS-1:0] acc_sel_ex1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_valid_ex2_q <= 1'b0;
-    end else begin
-      step_valid_ex2_q <= step_valid_ex1;
+  // Stage valid bits are TMR registers: an upset one would push a phantom
+  // entry (no credit behind it) or lose a step's entry (and its retirement).
+  logic                step_valid_ex2_en;
+  logic                step_valid_ex2_mismatch;
+
+  assign step_valid_ex2_en = step_valid_ex1 || step_valid_ex2_q;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_step_valid_ex2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (step_valid_ex2_en),
+      .d_i       (step_valid_ex1),
+      .q_o       (step_valid_ex2_q),
+      .mismatch_o(step_valid_ex2_mismatch)
+  );
+
+  always_comb begin
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      acc_sel_ex1[chan_index] = !rsp_tag_ex1.first && (rsp_tag_ex1.chan == ChanW'(chan_index));
     end
   end
 
@@ -239,6 +269,7 @@ module iv_lane_dp
       addend_ex2_q      <= opb_ex1;
       vd_word_ex2_q     <= pool_dp_rsp_i.data;
       lane_mask_ex2_q   <= lane_mask_ex1;
+      acc_sel_ex2_q     <= acc_sel_ex1;
     end
   end
 
@@ -266,17 +297,29 @@ module iv_lane_dp
   assign marker_ex2    = poison_ex2_q && !inherited_ex2;
   assign live_ex2      = !poison_ex2_q && !inherited_ex2;
 
-  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_poison
-    logic poison_en;
-    assign poison_en = step_valid_ex2_q && (chan_ex2_q == ChanW'(chan));
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        chan_poisoned_q[chan] <= 1'b0;
-      end else if (poison_en) begin
-        chan_poisoned_q[chan] <= poison_ex2_q || inherited_ex2;
+  // Every step rewrites its channel's bit; the other channels keep theirs.
+  logic [CHANNELS-1:0] chan_poisoned_d;
+  logic                chan_poisoned_mismatch;
+
+  always_comb begin
+    chan_poisoned_d = chan_poisoned_q;
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      if (chan_ex2_q == ChanW'(chan_index)) begin
+        chan_poisoned_d[chan_index] = poison_ex2_q || inherited_ex2;
       end
     end
   end
+
+  iv_tmr_reg #(
+      .WIDTH(CHANNELS)
+  ) u_chan_poisoned (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (step_valid_ex2_q),
+      .d_i       (chan_poisoned_d),
+      .q_o       (chan_poisoned_q),
+      .mismatch_o(chan_poisoned_mismatch)
+  );
 
   // One abort event per command: at its first poisoned step.
   assign dp_sched_abort_valid_o = step_valid_ex2_q && marker_ex2;
@@ -337,15 +380,12 @@ module iv_lane_dp
       (Sum16W'(dot_prod16_ex2[2]) + Sum16W'(dot_prod16_ex2[3]));
   assign dot_tree_ex2 = ew16_ex2_q ? AccW'(dot_sum16_ex2) : AccW'(dot_sum8_ex2);
 
+  // AND-OR select from the registered one-hot: no decode or priority chain in
+  // front of the 48-bit add, the stage's critical path.
   always_comb begin
-    acc_prev_ex2 = acc_q[0];
-    for (int unsigned chan_index = 1; chan_index < CHANNELS; chan_index++) begin
-      if (chan_ex2_q == ChanW'(chan_index)) begin
-        acc_prev_ex2 = acc_q[chan_index];
-      end
-    end
-    if (first_ex2_q) begin
-      acc_prev_ex2 = '0;
+    acc_prev_ex2 = '0;
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      acc_prev_ex2 = acc_prev_ex2 | (acc_q[chan_index] & {AccW{acc_sel_ex2_q[chan_index]}});
     end
   end
 
@@ -366,8 +406,6 @@ module iv_lane_dp
         .mismatch_o(acc_mismatch[chan])
     );
   end
-
-  assign tmr_mismatch_o = |acc_mismatch;
 
   // Entry kind and result word.
   logic             write_ex2;
@@ -406,13 +444,21 @@ module iv_lane_dp
   logic [   DataW-1:0] vd_word_enc_q;
   logic [   Bytes-1:0] keep_new_enc_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enc_valid_q <= 1'b0;
-    end else begin
-      enc_valid_q <= step_valid_ex2_q;
-    end
-  end
+  logic                enc_valid_en;
+  logic                enc_valid_mismatch;
+
+  assign enc_valid_en = step_valid_ex2_q || enc_valid_q;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_enc_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (enc_valid_en),
+      .d_i       (step_valid_ex2_q),
+      .q_o       (enc_valid_q),
+      .mismatch_o(enc_valid_mismatch)
+  );
 
   always_ff @(posedge clk_i) begin
     if (step_valid_ex2_q) begin
@@ -428,6 +474,10 @@ module iv_lane_dp
       keep_new_enc_q <= elementwise_ex2_q ? lane_mask_ex2_q : '1;
     end
   end
+
+  // Every TMR register of the unit: accumulators, poison bits, stage valids.
+  assign tmr_mismatch_o = (|acc_mismatch) || col_poison_mismatch || step_valid_ex2_mismatch ||
+      chan_poisoned_mismatch || enc_valid_mismatch;
 
   // ---------------------------------------------------------------------------
   // ENC: tail merge and Hsiao encode, pushed into the write queue

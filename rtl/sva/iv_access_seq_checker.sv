@@ -20,7 +20,9 @@ module iv_access_seq_checker
     input logic                                 wq_seq_credit_i,
     // Internal state and decisions
     input logic                                 cur_valid_q,
-    input slice_ctx_t                           cur_ctx_q,
+    input cmd_info_t                            cur_info,
+    input logic       [              StepW-1:0] cur_step,
+    input logic       [              ChanW-1:0] seq_obs_chan_o,
     input opnd_e                                cur_phase_q,
     input logic                                 pre_valid_q,
     input logic       [$clog2(WqDepth + 1)-1:0] credit_q,
@@ -239,8 +241,8 @@ module iv_access_seq_checker
   logic                     expect_end;
   logic      [RegAddrW-1:0] expect_head;
 
-  assign ctx_info = cur_ctx_q.info;
-  assign ctx_step = cur_ctx_q.next_step;
+  assign ctx_info = cur_info;
+  assign ctx_step = cur_step;
   assign two_sources = !ctx_info.scalar_form && (ctx_info.vs1_head != ctx_info.vs2_head);
   assign tail_read = (ctx_info.exe inside {EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY}) &&
       (ctx_step == ctx_info.nsteps - StepW'(1)) &&
@@ -311,7 +313,7 @@ module iv_access_seq_checker
   a_read_tag :
   assert property (@(posedge clk_i) disable iff (checks_off)
       rd_load |-> (rd_req.addr == expect_head + RegAddrW'(ctx_step)) &&
-      (rd_req.tag.chan == cur_ctx_q.chan) &&
+      (rd_req.tag.chan == seq_obs_chan_o) &&
       (rd_req.tag.dest == ((ctx_info.exe == EXE_DOT) ? ctx_info.vd_head :
                            ctx_info.vd_head + RegAddrW'(ctx_step))) &&
       (rd_req.tag.first == (ctx_step == '0)) &&
@@ -336,7 +338,7 @@ module iv_access_seq_checker
 
   c_seq_abort_current :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      cur_valid_q && abort_chan[cur_ctx_q.chan]);
+      cur_valid_q && abort_chan[seq_obs_chan_o]);
 
   c_seq_abort_preload :
   cover property (@(posedge clk_i) disable iff (checks_off) pre_drop);
@@ -384,7 +386,9 @@ bind iv_access_seq iv_access_seq_checker #(
     .arb_seq_grant_i      (arb_seq_grant_i),
     .wq_seq_credit_i      (wq_seq_credit_i),
     .cur_valid_q          (cur_valid_q),
-    .cur_ctx_q            (cur_ctx_q),
+    .cur_info             (cur_info),
+    .cur_step             (cur_step),
+    .seq_obs_chan_o       (seq_obs_chan_o),
     .cur_phase_q          (cur_phase_q),
     .pre_valid_q          (pre_valid_q),
     .credit_q             (credit_q),

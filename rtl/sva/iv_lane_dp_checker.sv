@@ -1,5 +1,6 @@
 // Lane datapath invariants: one write-queue entry per step at a fixed latency,
-// entry fields and kinds from the response stream, one abort per command.
+// entry kinds derived per channel from the response stream, one abort per
+// command, and the scheduler's command information behind every response.
 module iv_lane_dp_checker
   import iv_pkg::*;
 #(
@@ -44,95 +45,214 @@ module iv_lane_dp_checker
   // ---------------------------------------------------------------------------
   // Reference of the step stream, from the responses alone
   // ---------------------------------------------------------------------------
-  logic      rsp_cmd;
-  logic      step_end;
-  cmd_info_t rsp_info;
-  logic      col_poison_q;
-  logic      step_poison;
-  logic      step_elementwise;
+  // Kept per channel, unlike the design's single collector: whether the open
+  // step of the channel has seen an uncorrectable word (a VS1 response opens
+  // a step), and whether its current command has had a poisoned step (its
+  // first step starts it afresh). The entry kind follows from these two.
+  logic                     rsp_cmd;
+  logic                     step_end;
+  logic      [   ChanW-1:0] rsp_chan;
+  cmd_info_t                rsp_info;
+  logic                     step_elementwise;
+  logic      [CHANNELS-1:0] step_bad_q;
+  logic      [CHANNELS-1:0] cmd_poisoned_q;
+  logic                     chan_step_bad;
+  logic                     chan_cmd_poisoned;
+  logic                     rsp_step_bad;
+  logic                     rsp_dead;
+  kind_e                    rsp_kind;
 
   assign rsp_cmd  = pool_dp_rsp_i.valid && (pool_dp_rsp_i.src == SRC_CMD);
   assign step_end = rsp_cmd && pool_dp_rsp_i.tag.step_end;
+  assign rsp_chan = pool_dp_rsp_i.tag.chan;
 
   always_comb begin
     rsp_info = sched_dp_info_i[0];
+    chan_step_bad = step_bad_q[0];
+    chan_cmd_poisoned = cmd_poisoned_q[0];
     for (int unsigned chan_index = 1; chan_index < CHANNELS; chan_index++) begin
-      if (pool_dp_rsp_i.tag.chan == ChanW'(chan_index)) begin
+      if (rsp_chan == ChanW'(chan_index)) begin
         rsp_info = sched_dp_info_i[chan_index];
+        chan_step_bad = step_bad_q[chan_index];
+        chan_cmd_poisoned = cmd_poisoned_q[chan_index];
+      end
+    end
+  end
+
+  // This response's step so far, itself included.
+  assign rsp_step_bad = pool_dp_rsp_i.uncorrectable ||
+      ((pool_dp_rsp_i.tag.opnd != OPND_VS1) && chan_step_bad);
+  // A later step of a command that already had a poisoned step.
+  assign rsp_dead = !pool_dp_rsp_i.tag.first && chan_cmd_poisoned;
+
+  always_comb begin
+    if (rsp_dead) begin
+      rsp_kind = KIND_DEAD;
+    end else if (rsp_step_bad) begin
+      rsp_kind = KIND_MARKER;
+    end else begin
+      rsp_kind = KIND_NORMAL;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_bad_q     <= '0;
+      cmd_poisoned_q <= '0;
+    end else if (rsp_cmd) begin
+      for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+        if (rsp_chan == ChanW'(chan_index)) begin
+          step_bad_q[chan_index] <= rsp_step_bad;
+          if (step_end) begin
+            cmd_poisoned_q[chan_index] <= rsp_dead || rsp_step_bad;
+          end
+        end
+      end
+    end
+  end
+
+  assign step_elementwise = (rsp_info.exe == EXE_ADD) || (rsp_info.exe == EXE_SUB) ||
+      (rsp_info.exe == EXE_MUL) || (rsp_info.exe == EXE_AXPY);
+
+  // ---------------------------------------------------------------------------
+  // The scheduler's command information behind every response
+  // ---------------------------------------------------------------------------
+  // The datapath takes each step's operation from sched_dp_info_i in the cycle
+  // of its step_end response, so the channel's information must be its active
+  // command's from the command's first read to its last. The checker records
+  // it at the command's first response (step 0, VS1) and holds every later
+  // response of the command to it and to its tag and address. Responses of a
+  // poisoned command's later steps are exempt: their entries write nothing.
+  logic      [CHANNELS-1:0] cmd_open_q;
+  cmd_info_t                cmd_info_q    [CHANNELS];
+  logic                     rsp_opens;
+  logic                     chan_cmd_open;
+  cmd_info_t                chan_cmd_info;
+  logic      [RegAddrW-1:0] rsp_opnd_head;
+  logic      [   StepW-1:0] rsp_step;
+  logic                     rsp_checked;
+
+  assign rsp_opens   = rsp_cmd && pool_dp_rsp_i.tag.first && (pool_dp_rsp_i.tag.opnd == OPND_VS1);
+  assign rsp_checked = rsp_cmd && !rsp_dead;
+
+  always_comb begin
+    chan_cmd_open = cmd_open_q[0];
+    chan_cmd_info = cmd_info_q[0];
+    for (int unsigned chan_index = 1; chan_index < CHANNELS; chan_index++) begin
+      if (rsp_chan == ChanW'(chan_index)) begin
+        chan_cmd_open = cmd_open_q[chan_index];
+        chan_cmd_info = cmd_info_q[chan_index];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      col_poison_q <= 1'b0;
+      cmd_open_q <= '0;
     end else if (rsp_cmd) begin
-      col_poison_q <= pool_dp_rsp_i.uncorrectable ||
-          ((pool_dp_rsp_i.tag.opnd != OPND_VS1) && col_poison_q);
+      for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+        if (rsp_chan == ChanW'(chan_index)) begin
+          cmd_open_q[chan_index] <= !(step_end && pool_dp_rsp_i.tag.last) &&
+              (rsp_opens || cmd_open_q[chan_index]);
+        end
+      end
     end
   end
 
-  assign step_poison = pool_dp_rsp_i.uncorrectable ||
-      ((pool_dp_rsp_i.tag.opnd != OPND_VS1) && col_poison_q);
-  assign step_elementwise = (rsp_info.exe == EXE_ADD) || (rsp_info.exe == EXE_SUB) ||
-      (rsp_info.exe == EXE_MUL) || (rsp_info.exe == EXE_AXPY);
+  always_ff @(posedge clk_i) begin
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      if (rsp_opens && (rsp_chan == ChanW'(chan_index))) begin
+        cmd_info_q[chan_index] <= sched_dp_info_i[chan_index];
+      end
+    end
+  end
+
+  // The step a response belongs to, from its address and the information:
+  // the destination register counts the steps of an element-wise command, the
+  // source register those of a dot product.
+  always_comb begin
+    unique case (pool_dp_rsp_i.tag.opnd)
+      OPND_VS2: rsp_opnd_head = rsp_info.vs2_head;
+      OPND_VD:  rsp_opnd_head = rsp_info.vd_head;
+      default:  rsp_opnd_head = rsp_info.vs1_head;
+    endcase
+  end
+
+  assign rsp_step = StepW'(pool_dp_rsp_i.addr - rsp_opnd_head);
+
+  a_info_names_operation :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_checked |-> (rsp_info.exe inside {EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY, EXE_DOT}) &&
+      (rsp_step < rsp_info.nsteps));
+
+  a_info_matches_response :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_checked |-> (pool_dp_rsp_i.tag.dest == ((rsp_info.exe == EXE_DOT) ? rsp_info.vd_head :
+                                                  rsp_info.vd_head + RegAddrW'(rsp_step))) &&
+      (pool_dp_rsp_i.tag.first == (rsp_step == '0)) &&
+      (pool_dp_rsp_i.tag.last == (rsp_step == rsp_info.nsteps - StepW'(1))));
+
+  a_command_opens_once :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_opens |-> !chan_cmd_open || chan_cmd_poisoned);
+
+  a_response_in_open_command :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_checked && !rsp_opens |-> chan_cmd_open);
+
+  a_info_stable_in_command :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_checked && !rsp_opens |-> (rsp_info == chan_cmd_info));
+
+  // A step's reads arrive back to back in the command stream: a read other
+  // than VS1 continues the step of the previous command response.
+  logic                step_open_q;
+  logic [   ChanW-1:0] step_chan_q;
+  logic [RegAddrW-1:0] step_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_open_q <= 1'b0;
+    end else if (rsp_cmd) begin
+      step_open_q <= !pool_dp_rsp_i.tag.step_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_cmd) begin
+      step_chan_q <= rsp_chan;
+      step_dest_q <= pool_dp_rsp_i.tag.dest;
+    end
+  end
+
+  a_step_reads_together :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_cmd && (pool_dp_rsp_i.tag.opnd != OPND_VS1) |-> step_open_q &&
+      (rsp_chan == step_chan_q) && (pool_dp_rsp_i.tag.dest == step_dest_q));
 
   // Stage one: after the response cycle (the abort is reported here).
   logic                 s1_valid_q;
   logic  [   ChanW-1:0] s1_chan_q;
   logic  [RegAddrW-1:0] s1_dest_q;
-  logic                 s1_first_q;
   logic                 s1_last_q;
-  logic                 s1_poison_q;
   logic                 s1_elementwise_q;
-  logic  [CHANNELS-1:0] dead_q;
-  logic                 s1_dead;
-  kind_e                s1_kind;
+  kind_e                s1_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else begin
+    end else if (step_end || s1_valid_q) begin
       s1_valid_q <= step_end;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (step_end) begin
-      s1_chan_q        <= pool_dp_rsp_i.tag.chan;
+      s1_chan_q        <= rsp_chan;
       s1_dest_q        <= pool_dp_rsp_i.tag.dest;
-      s1_first_q       <= pool_dp_rsp_i.tag.first;
       s1_last_q        <= pool_dp_rsp_i.tag.last;
-      s1_poison_q      <= step_poison;
       s1_elementwise_q <= step_elementwise;
-    end
-  end
-
-  always_comb begin
-    s1_dead = 1'b0;
-    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
-      if (s1_chan_q == ChanW'(chan_index)) begin
-        s1_dead = dead_q[chan_index] && !s1_first_q;
-      end
-    end
-    if (s1_dead) begin
-      s1_kind = KIND_DEAD;
-    end else if (s1_poison_q) begin
-      s1_kind = KIND_MARKER;
-    end else begin
-      s1_kind = KIND_NORMAL;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dead_q <= '0;
-    end else begin
-      for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
-        if (s1_valid_q && (s1_chan_q == ChanW'(chan_index))) begin
-          dead_q[chan_index] <= s1_dead || s1_poison_q;
-        end
-      end
+      s1_kind_q        <= rsp_kind;
     end
   end
 
@@ -147,7 +267,7 @@ module iv_lane_dp_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-    end else begin
+    end else if (s1_valid_q || s2_valid_q) begin
       s2_valid_q <= s1_valid_q;
     end
   end
@@ -158,7 +278,7 @@ module iv_lane_dp_checker
       s2_dest_q        <= s1_dest_q;
       s2_last_q        <= s1_last_q;
       s2_elementwise_q <= s1_elementwise_q;
-      s2_kind_q        <= s1_kind;
+      s2_kind_q        <= s1_kind_q;
     end
   end
 
@@ -190,7 +310,7 @@ module iv_lane_dp_checker
 
   a_abort_once :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      dp_sched_abort_valid_o == (s1_valid_q && (s1_kind == KIND_MARKER)));
+      dp_sched_abort_valid_o == (s1_valid_q && (s1_kind_q == KIND_MARKER)));
 
   a_abort_chan :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -215,10 +335,10 @@ module iv_lane_dp_checker
 
   c_dp_poison_cleared :
   cover property (@(posedge clk_i) disable iff (checks_off)
-      s1_valid_q && s1_first_q && (dead_q != '0) && !s1_poison_q);
+      step_end && pool_dp_rsp_i.tag.first && chan_cmd_poisoned && (rsp_kind == KIND_NORMAL));
 
   c_dp_dead_step :
-  cover property (@(posedge clk_i) disable iff (checks_off) s1_valid_q && (s1_kind == KIND_DEAD));
+  cover property (@(posedge clk_i) disable iff (checks_off) s1_valid_q && (s1_kind_q == KIND_DEAD));
 
   c_dp_dot_accumulate :
   cover property (@(posedge clk_i) disable iff (checks_off)
@@ -229,6 +349,16 @@ module iv_lane_dp_checker
   cover property (@(posedge clk_i) disable iff (checks_off)
       step_end && (rsp_info.exe == EXE_DOT) && !pool_dp_rsp_i.tag.first && s1_valid_q &&
       (s1_chan_q != pool_dp_rsp_i.tag.chan));
+
+  // A response of a poisoned command's later step, exempt from the checks on
+  // the command information; and a command opening on a channel whose last
+  // command was aborted before its last step.
+  c_dp_dead_response :
+  cover property (@(posedge clk_i) disable iff (checks_off) rsp_cmd && rsp_dead);
+
+  c_dp_open_after_abort :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      rsp_opens && chan_cmd_open && chan_cmd_poisoned);
 
   // Fields the checks above do not look at.
   logic unused_fields;

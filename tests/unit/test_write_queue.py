@@ -19,7 +19,7 @@ def cocotb_tests_run(build_name):
 
 
 def write_queue_sources():
-    sources = [RTL / "iv_pkg.sv", RTL / "iv_write_queue.sv"]
+    sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv", RTL / "iv_write_queue.sv"]
     if (RTL / "sva" / "iv_write_queue_checker.sv").exists():
         sources.append(RTL / "sva" / "iv_write_queue_checker.sv")
     for path in sources:
