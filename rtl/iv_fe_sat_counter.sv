@@ -1,6 +1,8 @@
 // Saturating event counter of the front end's status registers: it adds
 // step_i each cycle and holds at all ones instead of wrapping, so a long
-// mission never shows software a small count after many events.
+// mission never shows software a small count after many events. Every sum
+// is formed from the count flops alone and the step only selects one, so no
+// input pulse reaches a carry chain and an event still counts the same cycle.
 module iv_fe_sat_counter #(
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned STEP_W = 1
@@ -11,18 +13,27 @@ module iv_fe_sat_counter #(
     output logic [ WIDTH-1:0] count_o
 );
 
+  localparam int unsigned StepMax = (1 << STEP_W) - 1;
+
   logic [WIDTH-1:0] count_q;
-  logic [  WIDTH:0] count_sum;
+  logic [WIDTH-1:0] count_stepped[StepMax+1];
   logic             count_en;
 
-  assign count_sum = {1'b0, count_q} + (WIDTH + 1)'(step_i);
-  assign count_en  = (step_i != '0);
+  // Saturated count_q + step for every step value, ahead of the step's arrival.
+  for (genvar step = 0; step <= StepMax; step++) begin : gen_step_sum
+    logic [WIDTH:0] step_sum;
+
+    assign step_sum = {1'b0, count_q} + (WIDTH + 1)'(step);
+    assign count_stepped[step] = step_sum[WIDTH] ? '1 : step_sum[WIDTH-1:0];
+  end
+
+  assign count_en = (step_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
     end else if (count_en) begin
-      count_q <= count_sum[WIDTH] ? '1 : count_sum[WIDTH-1:0];
+      count_q <= count_stepped[step_i];
     end
   end
 

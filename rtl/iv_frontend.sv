@@ -8,7 +8,9 @@ module iv_frontend
     parameter int unsigned NREG = 512,
     parameter int unsigned SLICE = 16,
     parameter int unsigned FIFO_DEPTH = 4,
-    parameter int unsigned SCRUB_INTERVAL = 64
+    parameter int unsigned SCRUB_INTERVAL = 64,
+    // FIFO_FE level width: counts 0 to 8 entries
+    localparam int unsigned LevelW = 4
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -27,7 +29,7 @@ module iv_frontend
     output logic         [CHANNELS-1:0] fe_fifo_push_o,
     output cmd_t                        fe_fifo_cmd_o,
     input  logic         [CHANNELS-1:0] fifo_fe_full_i,
-    input  logic         [         3:0] fifo_fe_level_i         [CHANNELS],
+    input  logic         [  LevelW-1:0] fifo_fe_level_i         [CHANNELS],
     // Scheduler
     output logic         [CHANNELS-1:0] fe_sched_resume_o,
     output logic         [CHANNELS-1:0] fe_sched_flush_o,
@@ -74,21 +76,44 @@ module iv_frontend
   // ---------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------
-  if (CHANNELS < 1 || CHANNELS > MaxChannels) begin : gen_bad_channels
+  // Field widths of the PARAMS register: 8-bit SLICE and FIFO_DEPTH, 16-bit
+  // SCRUB_INTERVAL, 4-bit CHANNELS, 12-bit NREG, 8-bit VLEN.
+  localparam int unsigned ParamsChannelsW = 4;
+  localparam int unsigned ParamsNregW = 12;
+  localparam int unsigned ParamsVlenW = 8;
+  localparam int unsigned ParamsSliceW = 8;
+  localparam int unsigned ParamsFifoDepthW = 8;
+  localparam int unsigned ParamsScrubW = 16;
+  localparam int unsigned MinChannels = 1;
+  localparam int unsigned MinSlice = 1;
+  localparam int unsigned MaxSlice = 64;
+  localparam int unsigned MinScrubInterval = 16;
+  localparam int unsigned MaxScrubInterval = (1 << ParamsScrubW) - 1;
+  localparam int unsigned NregSmall = 256;
+  localparam int unsigned NregMid = 512;
+  localparam int unsigned NregLarge = 1024;
+  localparam int unsigned FifoDepthSmall = 2;
+  localparam int unsigned FifoDepthMid = 4;
+  localparam int unsigned FifoDepthLarge = 8;
+
+  localparam bit FifoDepthOk = (FIFO_DEPTH == FifoDepthSmall) ||
+      (FIFO_DEPTH == FifoDepthMid) || (FIFO_DEPTH == FifoDepthLarge);
+  localparam bit ScrubIntervalOk = (SCRUB_INTERVAL >= MinScrubInterval) &&
+      (SCRUB_INTERVAL <= MaxScrubInterval);
+
+  if (CHANNELS < MinChannels || CHANNELS > MaxChannels) begin : gen_bad_channels
     $error("iv_frontend: CHANNELS must be 1 to 8");
   end
-  if (NREG != 256 && NREG != 512 && NREG != 1024) begin : gen_bad_nreg
+  if (NREG != NregSmall && NREG != NregMid && NREG != NregLarge) begin : gen_bad_nreg
     $error("iv_frontend: NREG must be 256, 512 or 1024");
   end
-  // The PARAMS register has 8-bit SLICE and FIFO_DEPTH and a 16-bit
-  // SCRUB_INTERVAL field.
-  if (SLICE < 1 || SLICE > 64) begin : gen_bad_slice
+  if (SLICE < MinSlice || SLICE > MaxSlice) begin : gen_bad_slice
     $error("iv_frontend: SLICE must be 1 to 64");
   end
-  if (FIFO_DEPTH != 2 && FIFO_DEPTH != 4 && FIFO_DEPTH != 8) begin : gen_bad_fifo_depth
+  if (!FifoDepthOk) begin : gen_bad_fifo_depth
     $error("iv_frontend: FIFO_DEPTH must be 2, 4 or 8");
   end
-  if (SCRUB_INTERVAL < 16 || SCRUB_INTERVAL > 65535) begin : gen_bad_scrub_interval
+  if (!ScrubIntervalOk) begin : gen_bad_scrub_interval
     $error("iv_frontend: SCRUB_INTERVAL must be 16 to 65535");
   end
 
@@ -104,6 +129,8 @@ module iv_frontend
   localparam logic [WbAdrW-1:0] PoolWindowBase = 16'h1000;
   localparam logic [WordAdrW-1:0] PoolWindowWord = PoolWindowBase[WbAdrW-1:WordOffsetW];
   localparam int unsigned CounterW = 32;
+  // A channel's done and error pulses of one cycle add up to a step of 0 to 2.
+  localparam int unsigned RetireStepW = 2;
 
   // Channel page registers, by 64-bit word offset.
   typedef enum logic [ChanRegW-1:0] {
@@ -158,19 +185,19 @@ module iv_frontend
 
   // Register layouts of the specification's address map.
   typedef struct packed {
-    logic [2:0]       rsvd_63_61;
-    logic [StepW-1:0] written;     // 60:48
-    logic [2:0]       rsvd_47_45;
-    logic [StepW-1:0] progress;    // 44:32
-    logic [TagW-1:0]  tag;         // 31:24
-    logic [6:0]       rsvd_23_17;
-    logic             fifo_full;   // 16
-    logic [3:0]       fifo_level;  // 15:12
-    logic [1:0]       rsvd_11_10;
-    logic [FlagW-1:0] flags;       // 9:8
-    err_e             err_code;    // 7:4
-    logic             rsvd_3;
-    chan_state_e      state;       // 2:0
+    logic [2:0]        rsvd_63_61;
+    logic [StepW-1:0]  written;     // 60:48
+    logic [2:0]        rsvd_47_45;
+    logic [StepW-1:0]  progress;    // 44:32
+    logic [TagW-1:0]   tag;         // 31:24
+    logic [6:0]        rsvd_23_17;
+    logic              fifo_full;   // 16
+    logic [LevelW-1:0] fifo_level;  // 15:12
+    logic [1:0]        rsvd_11_10;
+    logic [FlagW-1:0]  flags;       // 9:8
+    err_e              err_code;    // 7:4
+    logic              rsvd_3;
+    chan_state_e       state;       // 2:0
   } status_reg_t;
 
   typedef struct packed {
@@ -189,14 +216,14 @@ module iv_frontend
   } window_reg_t;
 
   typedef struct packed {
-    logic [15:0] scrub_interval;  // 63:48
-    logic [7:0]  fifo_depth;      // 47:40
-    logic [7:0]  slice;           // 39:32
-    logic [7:0]  vlen;            // 31:24
-    logic [3:0]  rsvd_23_20;
-    logic [11:0] nreg;            // 19:8
-    logic [3:0]  rsvd_7_4;
-    logic [3:0]  channels;        // 3:0
+    logic [ParamsScrubW-1:0]     scrub_interval;  // 63:48
+    logic [ParamsFifoDepthW-1:0] fifo_depth;      // 47:40
+    logic [ParamsSliceW-1:0]     slice;           // 39:32
+    logic [ParamsVlenW-1:0]      vlen;            // 31:24
+    logic [3:0]                  rsvd_23_20;
+    logic [ParamsNregW-1:0]      nreg;            // 19:8
+    logic [3:0]                  rsvd_7_4;
+    logic [ParamsChannelsW-1:0]  channels;        // 3:0
   } params_reg_t;
 
   typedef struct packed {
@@ -360,17 +387,17 @@ module iv_frontend
   logic [DataW-1:0] chan_rdata[CHANNELS];
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_chan_page
-    logic                       cmd_lo_en;
-    logic                       cmd_hi_en;
-    logic                       irq_enable_en;
-    logic            [IrqW-1:0] irq_event;
-    logic            [IrqW-1:0] irq_clear;
-    logic                       irq_status_en;
-    logic            [     1:0] retire_step;
-    status_reg_t                status_reg;
-    err_detail_reg_t            err_detail_reg;
-    window_reg_t                rd_window_reg;
-    window_reg_t                wr_window_reg;
+    logic                              cmd_lo_en;
+    logic                              cmd_hi_en;
+    logic                              irq_enable_en;
+    logic            [       IrqW-1:0] irq_event;
+    logic            [       IrqW-1:0] irq_clear;
+    logic                              irq_status_en;
+    logic            [RetireStepW-1:0] retire_step;
+    status_reg_t                       status_reg;
+    err_detail_reg_t                   err_detail_reg;
+    window_reg_t                       rd_window_reg;
+    window_reg_t                       wr_window_reg;
 
     assign cmd_lo_en = chan_wr[chan] && (dec_chan_reg == CREG_CMD_LO);
     assign cmd_hi_en = chan_wr[chan] && (dec_chan_reg == CREG_CMD_HI);
@@ -421,11 +448,11 @@ module iv_frontend
 
     assign irq_o[chan] = |(irq_status_q[chan] & irq_enable_q[chan]);
 
-    assign retire_step = 2'(sched_fe_done_i[chan]) + 2'(sched_fe_error_i[chan]);
+    assign retire_step = RetireStepW'(sched_fe_done_i[chan]) + RetireStepW'(sched_fe_error_i[chan]);
 
     iv_fe_sat_counter #(
         .WIDTH (CounterW),
-        .STEP_W(2)
+        .STEP_W(RetireStepW)
     ) u_retired_count (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -503,6 +530,8 @@ module iv_frontend
   params_reg_t                      params_reg;
   scrub_status_reg_t                scrub_status_reg;
   scrub_err_reg_t                   scrub_err_reg;
+  logic                             win_ctrl_mismatch;
+  logic                             tmr_event;
 
   assign scrub_enable_en = acc_reg_write && dec_is_global && (dec_glob_reg == GREG_SCRUB_CTRL);
 
@@ -573,20 +602,24 @@ module iv_frontend
       .count_o(fix_drop_count)
   );
 
+  // The other units' voters come in on one line; the front end's own, the
+  // pool window control, joins it here.
+  assign tmr_event = tmr_fe_mismatch_i || win_ctrl_mismatch;
+
   iv_fe_sat_counter #(
       .WIDTH (CounterW),
       .STEP_W(1)
   ) u_tmr_mismatch_count (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .step_i (tmr_fe_mismatch_i),
+      .step_i (tmr_event),
       .count_o(tmr_mismatch_count)
   );
 
   always_comb begin
     fault_event = '0;
     fault_event[FaultUncorrBit] = rsp_uncorrectable;
-    fault_event[FaultTmrBit] = tmr_fe_mismatch_i;
+    fault_event[FaultTmrBit] = tmr_event;
     fault_event[FaultFixDropBit] = fix_fe_drop_i;
   end
   assign fault_clear = (acc_reg_write && dec_is_global &&
@@ -616,12 +649,12 @@ module iv_frontend
 
   always_comb begin
     params_reg                = '0;
-    params_reg.channels       = 4'(CHANNELS);
-    params_reg.nreg           = 12'(NREG);
-    params_reg.vlen           = 8'(DataW);
-    params_reg.slice          = 8'(SLICE);
-    params_reg.fifo_depth     = 8'(FIFO_DEPTH);
-    params_reg.scrub_interval = 16'(SCRUB_INTERVAL);
+    params_reg.channels       = ParamsChannelsW'(CHANNELS);
+    params_reg.nreg           = ParamsNregW'(NREG);
+    params_reg.vlen           = ParamsVlenW'(DataW);
+    params_reg.slice          = ParamsSliceW'(SLICE);
+    params_reg.fifo_depth     = ParamsFifoDepthW'(FIFO_DEPTH);
+    params_reg.scrub_interval = ParamsScrubW'(SCRUB_INTERVAL);
   end
 
   always_comb begin
@@ -657,15 +690,30 @@ module iv_frontend
   // ---------------------------------------------------------------------------
   // Pool window
   // ---------------------------------------------------------------------------
-  win_state_e             win_state_q;
-  win_state_e             win_state_d;
-  logic                   win_stall_q;
-  pool_req_t              win_req_q;
-  logic       [CodeW-1:0] wb_win_codeword;
-  logic                   win_write_refused;
-  logic                   win_granted;
-  logic                   win_rsp_bus;
-  logic                   win_rsp_now;
+  // The window's control state sits in one TMR register: a single upset in
+  // it could otherwise leave STALL high for good or issue a stray port
+  // request. The port request and STALL are fields of it, so both leave the
+  // front end straight from flops (through the voter).
+  typedef struct packed {
+    win_state_e state;
+    logic       req_valid;  // fe_arb_valid_o: decided by the previous cycle's checks
+    logic       stall;      // wb_stall_o
+  } win_ctrl_t;
+
+  // STALL resets high: nothing is accepted while the block is in reset or
+  // in the cycle it leaves reset, when no response could follow.
+  localparam win_ctrl_t WinCtrlReset = '{state: WIN_IDLE, req_valid: 1'b0, stall: 1'b1};
+
+  win_ctrl_t             win_ctrl_q;
+  win_ctrl_t             win_ctrl_d;
+  logic                  win_ctrl_en;
+  pool_req_t             win_req_q;
+  logic      [CodeW-1:0] wb_win_codeword;
+  logic                  win_pending;
+  logic                  win_write_hit;
+  logic                  win_granted;
+  logic                  win_rsp_bus;
+  logic                  win_rsp_now;
 
   // Fresh check bits for a window write, computed once at accept so that
   // only the port multiplexer sits between the request flops and the macro.
@@ -674,6 +722,8 @@ module iv_frontend
       .codeword_o(wb_win_codeword)
   );
 
+  // Loaded only at a window accept, which needs STALL low and so an idle
+  // window: the request is stable for as long as it is presented.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_req_q <= '0;
@@ -685,76 +735,88 @@ module iv_frontend
     end
   end
 
-  // A window write into an active command's range is refused in any cycle it
-  // waits, so a command that starts meanwhile still protects its registers.
-  assign win_write_refused = win_req_q.we && chk_fe_query_hit_i;
-  // Without CYC the access is abandoned, so it never asks for the port.
-  assign fe_arb_valid_o = (win_state_q == WIN_PEND) && wb_cyc_i && !win_write_refused;
+  assign win_pending = (win_ctrl_q.state == WIN_PEND);
+  // The query is combinational in the group checker (range comparators on
+  // the waiting address); its hit only reaches flops here, never the port.
+  assign win_write_hit = win_req_q.we && chk_fe_query_hit_i;
+  assign fe_arb_valid_o = win_ctrl_q.req_valid;
   assign fe_arb_req_o = win_req_q;
   assign fe_chk_query_addr_o = win_req_q.addr;
-  assign win_granted = fe_arb_valid_o && arb_fe_grant_i;
+  assign win_granted = win_ctrl_q.req_valid && arb_fe_grant_i;
   assign win_rsp_bus = pool_fe_rsp_i.valid && (pool_fe_rsp_i.src == SRC_BUS);
   // A window read answers straight from the pool's registered response.
-  assign win_rsp_now = (win_state_q == WIN_READ) && win_rsp_bus;
+  assign win_rsp_now = (win_ctrl_q.state == WIN_READ) && win_rsp_bus;
 
+  // The checks of one cycle (CYC, the range hit of a waiting write) decide
+  // the port request of the next. A read asks for the port from the cycle
+  // after its accept; a write only after one cycle of range check, so a
+  // command that starts meanwhile still protects its registers. A grant is
+  // final: a grant in the cycle CYC drops completes the access silently.
   always_comb begin
-    win_state_d = win_state_q;
-    case (win_state_q)
+    win_ctrl_d = win_ctrl_q;
+    win_ctrl_d.req_valid = 1'b0;
+    case (win_ctrl_q.state)
       WIN_IDLE: begin
         if (acc_win) begin
-          win_state_d = WIN_PEND;
+          win_ctrl_d.state = WIN_PEND;
+          win_ctrl_d.req_valid = !wb_we_i;
         end
       end
       WIN_PEND: begin
-        if (!wb_cyc_i) begin
-          win_state_d = WIN_IDLE;
-        end else if (win_write_refused) begin
-          win_state_d = WIN_RESP;
-        end else if (win_granted) begin
-          win_state_d = win_req_q.we ? WIN_RESP : WIN_READ;
+        if (win_granted) begin
+          if (!wb_cyc_i) begin
+            win_ctrl_d.state = win_req_q.we ? WIN_IDLE : WIN_DROP;
+          end else begin
+            win_ctrl_d.state = win_req_q.we ? WIN_RESP : WIN_READ;
+          end
+        end else if (!wb_cyc_i) begin
+          win_ctrl_d.state = WIN_IDLE;
+        end else if (win_write_hit) begin
+          win_ctrl_d.state = WIN_RESP;
+        end else begin
+          win_ctrl_d.req_valid = 1'b1;
         end
       end
       WIN_READ: begin
         if (win_rsp_bus) begin
-          win_state_d = WIN_IDLE;
+          win_ctrl_d.state = WIN_IDLE;
         end else if (!wb_cyc_i) begin
-          win_state_d = WIN_DROP;
+          win_ctrl_d.state = WIN_DROP;
         end
       end
       WIN_DROP: begin
         if (win_rsp_bus) begin
-          win_state_d = WIN_IDLE;
+          win_ctrl_d.state = WIN_IDLE;
         end
       end
       WIN_RESP: begin
-        win_state_d = WIN_IDLE;
+        win_ctrl_d.state = WIN_IDLE;
       end
       default: begin
-        win_state_d = WIN_IDLE;
+        win_ctrl_d.state = WIN_IDLE;
       end
     endcase
+    // STALL from the cycle after a window accept through its response cycle,
+    // and through an abandoned read still in flight, so at most one window
+    // access and its pool response are ever outstanding.
+    win_ctrl_d.stall = (win_ctrl_d.state != WIN_IDLE);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_state_q <= WIN_IDLE;
-    end else begin
-      win_state_q <= win_state_d;
-    end
-  end
+  assign win_ctrl_en = (win_ctrl_d != win_ctrl_q);
 
-  // STALL from the cycle after a window accept through its response cycle,
-  // and through an abandoned read still in flight, so at most one window
-  // access and its pool response are ever outstanding.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_stall_q <= 1'b0;
-    end else begin
-      win_stall_q <= (win_state_d != WIN_IDLE);
-    end
-  end
+  iv_tmr_reg #(
+      .WIDTH      ($bits(win_ctrl_t)),
+      .RESET_VALUE(WinCtrlReset)
+  ) u_win_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (win_ctrl_en),
+      .d_i       (win_ctrl_d),
+      .q_o       (win_ctrl_q),
+      .mismatch_o(win_ctrl_mismatch)
+  );
 
-  assign wb_stall_o = win_stall_q;
+  assign wb_stall_o = win_ctrl_q.stall;
 
   // ---------------------------------------------------------------------------
   // Response
@@ -764,7 +826,8 @@ module iv_frontend
   logic [DataW-1:0] rsp_dat_q;
   logic             rsp_ack_d;
   logic             rsp_err_d;
-  logic [DataW-1:0] rsp_dat_d;
+  logic             rsp_flag_en;
+  logic             rsp_dat_en;
   logic [DataW-1:0] rd_data;
 
   always_comb begin
@@ -779,19 +842,30 @@ module iv_frontend
     end
   end
 
-  assign rsp_ack_d = acc_reg_ok || ((win_state_q == WIN_PEND) && win_granted && win_req_q.we);
-  assign rsp_err_d = acc_reg_err || ((win_state_q == WIN_PEND) && wb_cyc_i && win_write_refused);
-  assign rsp_dat_d = (acc_reg_ok && !wb_we_i) ? rd_data : '0;
+  // A window write granted with CYC low gets no ACK: the next cycle may
+  // already belong to a new bus cycle.
+  assign rsp_ack_d   = acc_reg_ok || (win_granted && wb_cyc_i && win_req_q.we);
+  assign rsp_err_d   = acc_reg_err || (win_pending && !win_granted && wb_cyc_i && win_write_hit);
+  // The flags load a response and clear the cycle after it; the data only
+  // loads on a register read (Wishbone reads DAT_O only with ACK).
+  assign rsp_flag_en = rsp_ack_d || rsp_err_d || rsp_ack_q || rsp_err_q;
+  assign rsp_dat_en  = acc_reg_ok && !wb_we_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_ack_q <= 1'b0;
       rsp_err_q <= 1'b0;
-      rsp_dat_q <= '0;
-    end else begin
+    end else if (rsp_flag_en) begin
       rsp_ack_q <= rsp_ack_d;
       rsp_err_q <= rsp_err_d;
-      rsp_dat_q <= rsp_dat_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_dat_q <= '0;
+    end else if (rsp_dat_en) begin
+      rsp_dat_q <= rd_data;
     end
   end
 

@@ -1,6 +1,7 @@
 // Bound checker of iv_frontend: Wishbone B4 pipelined slave protocol (one
-// response per accepted request, in order, only inside its bus cycle), the
-// pool window handshake and the address map's ERR rules, from its own decode.
+// response per accepted request, in order, only inside its bus cycle, none
+// accepted in reset), the pool window handshake with its registered port
+// request and the address map's ERR rules, from its own decode.
 module iv_frontend_checker
   import iv_pkg::*;
 #(
@@ -54,6 +55,8 @@ module iv_frontend_checker
   // flops makes the Verilator lint report it as both a synchronous and an
   // asynchronous net.
   logic                   reset_active;
+  logic                   reset_done_q;
+  logic                   win_port_grant;
   logic                   accept;
   logic                   response;
   logic [            2:0] ck_chan;
@@ -81,6 +84,7 @@ module iv_frontend_checker
   logic [MaxChannels-1:0] ck_full_all;
 
   assign reset_active = !rst_ni;
+  assign win_port_grant = fe_arb_valid_o && arb_fe_grant_i;
   assign accept = wb_cyc_i && wb_stb_i && !wb_stall_o;
   assign response = wb_ack_o || wb_err_o;
 
@@ -132,10 +136,23 @@ module iv_frontend_checker
   logic       win_end;
   logic       win_rsp_bus;
 
+  // Low in reset and in the first cycle after it, when the front end's
+  // flops still hold their reset values.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   assign win_rsp_bus = pool_fe_rsp_i.valid && (pool_fe_rsp_i.src == SRC_BUS);
   // The access ends with its response on the bus, with CYC dropped before
   // its grant, or (CYC dropped after the grant) once the pool has answered.
-  assign win_end = win_busy_q && (response || (!win_granted_q && !wb_cyc_i) ||
+  // The port request is a flop, so it may be granted in the very cycle CYC
+  // drops: a write then ends at once, silently; a read once the pool answers.
+  assign win_end = win_busy_q && (response ||
+      (!win_granted_q && !wb_cyc_i && !(win_port_grant && !fe_arb_req_o.we)) ||
       (win_granted_q && win_rsp_bus) || win_write_granted_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +172,7 @@ module iv_frontend_checker
       win_write_granted_q <= 1'b0;
       win_dropped_q <= 1'b0;
     end else begin
-      win_write_granted_q <= fe_arb_valid_o && arb_fe_grant_i && fe_arb_req_o.we;
+      win_write_granted_q <= win_port_grant && fe_arb_req_o.we;
       if (accept && ck_window) begin
         win_busy_q <= 1'b1;
         win_granted_q <= 1'b0;
@@ -165,7 +182,7 @@ module iv_frontend_checker
         win_granted_q <= 1'b0;
         win_dropped_q <= 1'b0;
       end else begin
-        if (fe_arb_valid_o && arb_fe_grant_i) begin
+        if (win_port_grant) begin
           win_granted_q <= 1'b1;
         end
         if (win_busy_q && !wb_cyc_i) begin
@@ -178,6 +195,17 @@ module iv_frontend_checker
   // ---------------------------------------------------------------------------
   // Wishbone protocol
   // ---------------------------------------------------------------------------
+  // STALL is high in reset and in the cycle after it, so no request is
+  // accepted that the front end could not answer. Not disabled by reset.
+  a_no_accept_in_reset :
+  assert property (@(posedge clk_i) reset_active |-> !accept);
+
+  a_stall_after_reset :
+  assert property (@(posedge clk_i) disable iff (reset_active) !reset_done_q |-> wb_stall_o);
+
+  a_no_accept_after_reset :
+  assert property (@(posedge clk_i) disable iff (reset_active) !reset_done_q |-> !accept);
+
   a_ack_err_exclusive :
   assert property (@(posedge clk_i) disable iff (reset_active) !(wb_ack_o && wb_err_o));
 
@@ -200,7 +228,8 @@ module iv_frontend_checker
   assert property (@(posedge clk_i) disable iff (reset_active) accept && ck_window |=> wb_stall_o);
 
   a_stall_only_while_pending :
-  assert property (@(posedge clk_i) disable iff (reset_active) wb_stall_o |-> win_busy_q);
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      wb_stall_o && reset_done_q |-> win_busy_q);
 
   a_pending_stalls :
   assert property (@(posedge clk_i) disable iff (reset_active) win_busy_q |-> wb_stall_o);
@@ -239,12 +268,19 @@ module iv_frontend_checker
   assert property (@(posedge clk_i) disable iff (reset_active)
       fe_arb_valid_o |-> win_busy_q && !win_granted_q);
 
+  // The request is a flop: CYC low in one cycle withdraws it in the next.
   a_port_only_in_cycle :
-  assert property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o |-> wb_cyc_i);
+  assert property (@(posedge clk_i) disable iff (reset_active) !wb_cyc_i |=> !fe_arb_valid_o);
 
+  // A write asks for the port only after one cycle of range check.
+  a_port_write_checked_first :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      accept && ck_window && wb_we_i |=> !fe_arb_valid_o);
+
+  // A range hit of a waiting write withdraws its request the next cycle.
   a_port_write_not_in_range :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      fe_arb_valid_o && fe_arb_req_o.we |-> !chk_fe_query_hit_i);
+      win_busy_q && fe_arb_req_o.we && chk_fe_query_hit_i |=> !fe_arb_valid_o);
 
   a_query_is_pending_address :
   assert property (@(posedge clk_i) disable iff (reset_active)
@@ -256,20 +292,27 @@ module iv_frontend_checker
       fe_arb_req_o
   ));
 
-  // The request is withdrawn only by a refusal (answered ERR) or by CYC.
+  // The request is withdrawn only by a refusal (answered ERR) or by CYC,
+  // each seen one cycle before.
   a_port_request_held :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      fe_arb_valid_o && !arb_fe_grant_i |=>
-      fe_arb_valid_o || !wb_cyc_i || (fe_arb_req_o.we && chk_fe_query_hit_i));
+      fe_arb_valid_o && !arb_fe_grant_i && wb_cyc_i && !(fe_arb_req_o.we && chk_fe_query_hit_i)
+      |=> fe_arb_valid_o);
 
+  // A grant is final: a hit in the grant cycle no longer refuses the write.
   a_refused_window_write_err :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      win_busy_q && !win_granted_q && !response && wb_cyc_i && fe_arb_req_o.we && chk_fe_query_hit_i
-      |=> wb_err_o || !wb_cyc_i);
+      win_busy_q && !win_granted_q && !win_port_grant && !response && wb_cyc_i &&
+      fe_arb_req_o.we && chk_fe_query_hit_i |=> wb_err_o || !wb_cyc_i);
 
   a_window_write_ack_after_grant :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      fe_arb_valid_o && arb_fe_grant_i && fe_arb_req_o.we |=> wb_ack_o || !wb_cyc_i);
+      win_port_grant && wb_cyc_i && fe_arb_req_o.we |=> wb_ack_o || !wb_cyc_i);
+
+  // Granted as CYC drops: the write lands, no response in a later bus cycle.
+  a_window_write_dropped_at_grant :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      win_port_grant && !wb_cyc_i && fe_arb_req_o.we |=> !response && !wb_stall_o);
 
   a_window_read_answer :
   assert property (@(posedge clk_i) disable iff (reset_active)
@@ -336,7 +379,31 @@ module iv_frontend_checker
   cover property (@(posedge clk_i) disable iff (reset_active) win_write_granted_q && wb_ack_o);
 
   c_window_abandoned_before_grant :
-  cover property (@(posedge clk_i) disable iff (reset_active) win_busy_q && !win_granted_q && !wb_cyc_i);
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_busy_q && !win_granted_q && !win_port_grant && !wb_cyc_i);
+
+  c_window_read_granted_as_cyc_drops :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_port_grant && !fe_arb_req_o.we && !wb_cyc_i);
+
+  c_window_write_granted_as_cyc_drops :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_port_grant && fe_arb_req_o.we && !wb_cyc_i);
+
+  c_window_write_granted_in_hit_cycle :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      win_port_grant && fe_arb_req_o.we && chk_fe_query_hit_i);
+
+  c_window_write_hit_while_requesting :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      fe_arb_valid_o && !arb_fe_grant_i && fe_arb_req_o.we && chk_fe_query_hit_i);
+
+  c_request_held_off_in_reset :
+  cover property (@(posedge clk_i) reset_active && wb_cyc_i && wb_stb_i);
+
+  c_request_held_off_after_reset :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      !reset_done_q && wb_cyc_i && wb_stb_i);
 
   c_window_abandoned_after_grant :
   cover property (@(posedge clk_i) disable iff (reset_active)

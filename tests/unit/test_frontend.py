@@ -20,7 +20,7 @@ CONFIGS = [
 
 
 def frontend_sources():
-    sources = [RTL / "iv_pkg.sv", RTL / "iv_secded_enc.sv", RTL / "iv_fe_sat_counter.sv",
+    sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv", RTL / "iv_secded_enc.sv", RTL / "iv_fe_sat_counter.sv",
                RTL / "iv_frontend.sv", RTL / "sva" / "iv_frontend_checker.sv",
                UNIT / "tb_frontend.sv"]
     for path in sources:
