@@ -85,6 +85,7 @@ module iron_vector
   cmd_t                           sched_chk_cmd;
   logic                           sched_chk_ecc_err;
   logic         [   CHANNELS-1:0] sched_chk_active;
+  logic         [   CHANNELS-1:0] sched_chk_reserved;
   cmd_ranges_t                    sched_chk_ranges        [CHANNELS];
   chk_verdict_e                   chk_sched_verdict;
   err_e                           chk_sched_err;
@@ -158,6 +159,8 @@ module iron_vector
   logic                           sched_tmr_mismatch;
   logic                           chk_tmr_mismatch;
   logic                           dp_tmr_mismatch;
+  logic                           seq_tmr_mismatch;
+  logic                           wq_tmr_mismatch;
   logic                           tmr_fe_mismatch;
 
   // ---------------------------------------------------------------------------
@@ -266,6 +269,7 @@ module iron_vector
       .sched_chk_cmd_o          (sched_chk_cmd),
       .sched_chk_ecc_err_o      (sched_chk_ecc_err),
       .sched_chk_active_o       (sched_chk_active),
+      .sched_chk_reserved_o     (sched_chk_reserved),
       .sched_chk_ranges_o       (sched_chk_ranges),
       .chk_sched_verdict_i      (chk_sched_verdict),
       .chk_sched_err_i          (chk_sched_err),
@@ -300,32 +304,33 @@ module iron_vector
       .CHANNELS(CHANNELS),
       .NREG    (NREG)
   ) u_checker (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .sched_chk_valid_i  (sched_chk_valid),
-      .sched_chk_chan_i   (sched_chk_chan),
-      .sched_chk_cmd_i    (sched_chk_cmd),
-      .sched_chk_ecc_err_i(sched_chk_ecc_err),
-      .sched_chk_active_i (sched_chk_active),
-      .sched_chk_ranges_i (sched_chk_ranges),
-      .chk_sched_verdict_o(chk_sched_verdict),
-      .chk_sched_err_o    (chk_sched_err),
-      .chk_sched_info_o   (chk_sched_info),
-      .chk_sched_ranges_o (chk_sched_ranges),
-      .fe_chk_win_we_i    (fe_chk_win_we),
-      .fe_chk_win_chan_i  (fe_chk_win_chan),
-      .fe_chk_win_sel_i   (fe_chk_win_sel),
-      .fe_chk_win_base_i  (fe_chk_win_base),
-      .fe_chk_win_limit_i (fe_chk_win_limit),
-      .fe_chk_lock_set_i  (fe_chk_lock_set),
-      .chk_fe_lock_o      (chk_fe_lock),
-      .chk_fe_rd_base_o   (chk_fe_rd_base),
-      .chk_fe_rd_limit_o  (chk_fe_rd_limit),
-      .chk_fe_wr_base_o   (chk_fe_wr_base),
-      .chk_fe_wr_limit_o  (chk_fe_wr_limit),
-      .fe_chk_query_addr_i(fe_chk_query_addr),
-      .chk_fe_query_hit_o (chk_fe_query_hit),
-      .tmr_mismatch_o     (chk_tmr_mismatch)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .sched_chk_valid_i   (sched_chk_valid),
+      .sched_chk_chan_i    (sched_chk_chan),
+      .sched_chk_cmd_i     (sched_chk_cmd),
+      .sched_chk_ecc_err_i (sched_chk_ecc_err),
+      .sched_chk_active_i  (sched_chk_active),
+      .sched_chk_reserved_i(sched_chk_reserved),
+      .sched_chk_ranges_i  (sched_chk_ranges),
+      .chk_sched_verdict_o (chk_sched_verdict),
+      .chk_sched_err_o     (chk_sched_err),
+      .chk_sched_info_o    (chk_sched_info),
+      .chk_sched_ranges_o  (chk_sched_ranges),
+      .fe_chk_win_we_i     (fe_chk_win_we),
+      .fe_chk_win_chan_i   (fe_chk_win_chan),
+      .fe_chk_win_sel_i    (fe_chk_win_sel),
+      .fe_chk_win_base_i   (fe_chk_win_base),
+      .fe_chk_win_limit_i  (fe_chk_win_limit),
+      .fe_chk_lock_set_i   (fe_chk_lock_set),
+      .chk_fe_lock_o       (chk_fe_lock),
+      .chk_fe_rd_base_o    (chk_fe_rd_base),
+      .chk_fe_rd_limit_o   (chk_fe_rd_limit),
+      .chk_fe_wr_base_o    (chk_fe_wr_base),
+      .chk_fe_wr_limit_o   (chk_fe_wr_limit),
+      .fe_chk_query_addr_i (fe_chk_query_addr),
+      .chk_fe_query_hit_o  (chk_fe_query_hit),
+      .tmr_mismatch_o      (chk_tmr_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -354,7 +359,8 @@ module iron_vector
       .arb_seq_grant_i      (arb_src_grant[SRC_CMD]),
       .wq_seq_credit_i      (wq_seq_credit),
       .seq_obs_valid_o      (seq_obs_valid),
-      .seq_obs_chan_o       (seq_obs_chan)
+      .seq_obs_chan_o       (seq_obs_chan),
+      .tmr_mismatch_o       (seq_tmr_mismatch)
   );
 
   iv_lane_dp #(
@@ -384,7 +390,8 @@ module iron_vector
       .wq_sched_retire_chan_o   (wq_sched_retire_chan),
       .wq_sched_retire_aborted_o(wq_sched_retire_aborted),
       .wq_sched_write_valid_o   (wq_sched_write_valid),
-      .wq_sched_write_chan_o    (wq_sched_write_chan)
+      .wq_sched_write_chan_o    (wq_sched_write_chan),
+      .tmr_mismatch_o           (wq_tmr_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -454,6 +461,6 @@ module iron_vector
 
   // Any voter disagreement anywhere is one event for the global counter.
   assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | sched_tmr_mismatch | chk_tmr_mismatch |
-      dp_tmr_mismatch;
+      dp_tmr_mismatch | seq_tmr_mismatch | wq_tmr_mismatch;
 
 endmodule

@@ -1,7 +1,7 @@
 // Group checker: decodes the start candidate into operand ranges and step
 // counts, applies the start checks in priority order (CMD_ECC, ILLEGAL, RANGE,
-// WINDOW, OVERLAP, hazard) in one combinational cycle, and holds each
-// channel's read and write windows and lock bit in TMR registers.
+// WINDOW, OVERLAP, hazard against active commands and older reservations) in
+// one combinational cycle, and holds each channel's windows and lock bit in TMR.
 module iv_group_checker
   import iv_pkg::*;
 #(
@@ -15,8 +15,9 @@ module iv_group_checker
     input logic [ChanW-1:0] sched_chk_chan_i,
     input cmd_t sched_chk_cmd_i,
     input logic sched_chk_ecc_err_i,
-    // Active commands of every channel
+    // Active commands, reservations older than the candidate's, their ranges
     input logic [CHANNELS-1:0] sched_chk_active_i,
+    input logic [CHANNELS-1:0] sched_chk_reserved_i,
     input cmd_ranges_t sched_chk_ranges_i[CHANNELS],
     // Verdict
     output chk_verdict_e chk_sched_verdict_o,
@@ -396,7 +397,9 @@ module iv_group_checker
       ((op_gather || op_scatter) && (vd_vs1_overlap || vd_vs2_overlap));
 
   // Read-after-write and write-after-anything against other channels' active
-  // commands; two sources reading the same registers never conflict.
+  // commands and older reservations; two sources reading the same registers
+  // never conflict. An older reservation counts as if it were running, so a
+  // later command cannot overtake a waiting one.
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_hazard
     cmd_ranges_t other_ranges;
     logic vs1_reads_other_vd;
@@ -411,7 +414,7 @@ module iv_group_checker
     assign vd_writes_other_vd = ranges_overlap(cand_ranges.vd, other_ranges.vd);
     assign vd_writes_other_vs1 = ranges_overlap(cand_ranges.vd, other_ranges.vs1);
     assign vd_writes_other_vs2 = ranges_overlap(cand_ranges.vd, other_ranges.vs2);
-    assign chan_hazard[chan] = sched_chk_active_i[chan] &&
+    assign chan_hazard[chan] = (sched_chk_active_i[chan] || sched_chk_reserved_i[chan]) &&
         (sched_chk_chan_i != ChanW'(chan)) &&
         (vs1_reads_other_vd || vs2_reads_other_vd || vd_writes_other_vd ||
          vd_writes_other_vs1 || vd_writes_other_vs2);
@@ -448,6 +451,7 @@ module iv_group_checker
 
   // ---------------------------------------------------------------------------
   // Pool window query: is the register in a used range of an active command
+  // (a reservation writes nothing yet, so it does not lock the pool window)
   // ---------------------------------------------------------------------------
   logic [CHANNELS-1:0] chan_query_hit;
 

@@ -1,6 +1,6 @@
-// Scheduler: start arbitration, slice round-robin, per-channel saved progress,
-// status and retirement. Every state bit lives in a TMR register and all logic
-// reads the voted values.
+// Scheduler: start arbitration, age-ordered reservations of waiting commands,
+// slice round-robin, per-channel saved progress, status and retirement. Every
+// state bit lives in a TMR register and all logic reads the voted values.
 module iv_scheduler
   import iv_pkg::*;
 #(
@@ -24,7 +24,8 @@ module iv_scheduler
     output cmd_t                        sched_chk_cmd_o,
     output logic                        sched_chk_ecc_err_o,
     output logic         [CHANNELS-1:0] sched_chk_active_o,
-    output cmd_ranges_t                 sched_chk_ranges_o [CHANNELS],
+    output logic         [CHANNELS-1:0] sched_chk_reserved_o,
+    output cmd_ranges_t                 sched_chk_ranges_o  [CHANNELS],
     input  chk_verdict_e                chk_sched_verdict_i,
     input  err_e                        chk_sched_err_i,
     input  cmd_info_t                   chk_sched_info_i,
@@ -83,11 +84,14 @@ module iv_scheduler
   // ---------------------------------------------------------------------------
   // State types
   // ---------------------------------------------------------------------------
-  // Decoded command of a channel, loaded when it starts.
+  // Reservations of waiting commands and their age order: older[i][j] is set
+  // when channel i's reservation is older than channel j's. A new reservation
+  // clears its row and copies the reserved vector into its column, so it is
+  // younger than every existing one and the order stays total and acyclic.
   typedef struct packed {
-    cmd_info_t   info;
-    cmd_ranges_t ranges;
-  } chan_cmd_t;
+    logic [CHANNELS-1:0]               reserved;
+    logic [CHANNELS-1:0][CHANNELS-1:0] older;
+  } resv_t;
 
   // Control state and progress of a channel.
   typedef struct packed {
@@ -158,8 +162,12 @@ module iv_scheduler
   // ---------------------------------------------------------------------------
   // Registers (voted outputs) and their next values
   // ---------------------------------------------------------------------------
-  chan_ctl_t                  chan_ctl_q          [CHANNELS];
-  chan_cmd_t                  chan_cmd_q          [CHANNELS];
+  chan_ctl_t                  chan_ctl_q           [CHANNELS];
+  // Decoded command, loaded when the channel starts.
+  cmd_info_t                  chan_info_q          [CHANNELS];
+  // Operand ranges: the reserved ranges while waiting, the running command's
+  // once started.
+  cmd_ranges_t                chan_ranges_q        [CHANNELS];
   logic                       cand_valid_q;
   logic                       cand_valid_d;
   cand_t                      cand_q;
@@ -173,9 +181,23 @@ module iv_scheduler
   fe_event_t                  fe_event_d;
 
   // Per-channel views, also observed by the bound checker.
-  chan_state_e                chan_state_q        [CHANNELS];
+  chan_state_e                chan_state_q         [CHANNELS];
   logic        [CHANNELS-1:0] chan_in_seq_q;
   logic        [CHANNELS-1:0] chan_all_issued_q;
+
+  // Reservations, their per-channel views and this cycle's events.
+  resv_t                      resv_q;
+  resv_t                      resv_d;
+  logic                       resv_en;
+  logic        [CHANNELS-1:0] chan_reserved_q;
+  logic        [CHANNELS-1:0] resv_take;
+  logic        [CHANNELS-1:0] resv_drop;
+  logic        [CHANNELS-1:0] chan_waiting_next;
+  // Age view of the registered candidate.
+  logic                       cand_reserved;
+  logic        [CHANNELS-1:0] cand_younger_than;
+  // Age matrix rows: chan_older_q[i][j] is resv_q.older[i][j].
+  logic        [CHANNELS-1:0] chan_older_q         [CHANNELS];
 
   logic        [CHANNELS-1:0] start_request;
   logic        [CHANNELS-1:0] slice_request;
@@ -184,7 +206,9 @@ module iv_scheduler
   logic                       ctx_handshake;
 
   logic        [CHANNELS-1:0] chan_ctl_mismatch;
-  logic        [CHANNELS-1:0] chan_cmd_mismatch;
+  logic        [CHANNELS-1:0] chan_info_mismatch;
+  logic        [CHANNELS-1:0] chan_ranges_mismatch;
+  logic                       resv_mismatch;
   logic                       cand_valid_mismatch;
   logic                       cand_mismatch;
   logic                       start_ptr_mismatch;
@@ -261,7 +285,7 @@ module iv_scheduler
   always_comb begin
     sched_seq_ctx_valid_o     = slice_pick.found;
     sched_seq_ctx_o.chan      = slice_pick.chan;
-    sched_seq_ctx_o.info      = chan_cmd_q[slice_pick.chan[ChanIdxW-1:0]].info;
+    sched_seq_ctx_o.info      = chan_info_q[slice_pick.chan[ChanIdxW-1:0]];
     sched_seq_ctx_o.next_step = chan_ctl_q[slice_pick.chan[ChanIdxW-1:0]].next_step;
   end
 
@@ -284,10 +308,12 @@ module iv_scheduler
 
     chan_ctl_t             ctl_d;
     logic                  ctl_en;
-    logic                  cmd_en;
+    logic                  info_en;
+    logic                  ranges_en;
     logic                  verdict_hit;
     logic                  start_hit;
     logic                  reject_hit;
+    logic                  wait_hit;
     logic                  zero_done;
     logic                  ctx_hit;
     logic                  rpt_hit;
@@ -311,6 +337,7 @@ module iv_scheduler
                          (chan_state_q[chan_idx] == CH_WAITING);
     assign start_hit = verdict_hit && (chk_sched_verdict_i == CHK_START);
     assign reject_hit = verdict_hit && (chk_sched_verdict_i == CHK_REJECT);
+    assign wait_hit = verdict_hit && (chk_sched_verdict_i == CHK_WAIT);
     assign zero_done = start_hit && (chk_sched_info_i.nsteps == '0);
 
     assign ctx_hit = ctx_handshake && (slice_pick.chan == ChanId);
@@ -411,7 +438,15 @@ module iv_scheduler
     assign ctl_en = ctx_hit || rpt_hit || write_hit || fe_sched_clear_flags_i[chan_idx] ||
                     (|flag_set) || (ctl_d.state != chan_state_q[chan_idx]) ||
                     start_hit || reject_hit || retire_hit;
-    assign cmd_en = start_hit;
+    assign info_en = start_hit;
+    // The first WAIT verdict reserves the command's ranges; a start loads the
+    // same ranges again, since the head cannot change while it waits.
+    assign resv_take[chan_idx] = wait_hit && !chan_reserved_q[chan_idx];
+    assign ranges_en = start_hit || resv_take[chan_idx];
+    // A reservation ends when the channel leaves WAITING: START, REJECT or
+    // the head going away.
+    assign chan_waiting_next[chan_idx] = (ctl_d.state == CH_WAITING);
+    assign resv_drop[chan_idx] = chan_reserved_q[chan_idx] && !chan_waiting_next[chan_idx];
 
     iv_tmr_reg #(
         .WIDTH($bits(chan_ctl_t))
@@ -425,14 +460,25 @@ module iv_scheduler
     );
 
     iv_tmr_reg #(
-        .WIDTH($bits(chan_cmd_t))
-    ) u_cmd (
+        .WIDTH($bits(cmd_info_t))
+    ) u_info (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .en_i      (cmd_en),
-        .d_i       ({chk_sched_info_i, chk_sched_ranges_i}),
-        .q_o       (chan_cmd_q[chan_idx]),
-        .mismatch_o(chan_cmd_mismatch[chan_idx])
+        .en_i      (info_en),
+        .d_i       (chk_sched_info_i),
+        .q_o       (chan_info_q[chan_idx]),
+        .mismatch_o(chan_info_mismatch[chan_idx])
+    );
+
+    iv_tmr_reg #(
+        .WIDTH($bits(cmd_ranges_t))
+    ) u_ranges (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (ranges_en),
+        .d_i       (chk_sched_ranges_i),
+        .q_o       (chan_ranges_q[chan_idx]),
+        .mismatch_o(chan_ranges_mismatch[chan_idx])
     );
 
     assign sched_fifo_pop_o[chan_idx] = reject_hit || zero_done || retire_hit;
@@ -443,9 +489,15 @@ module iv_scheduler
     assign fe_event_d.flag[chan_idx] = |(flags_d & ~chan_ctl_q[chan_idx].flags);
 
     assign sched_chk_active_o[chan_idx] = running;
-    assign sched_chk_ranges_o[chan_idx] = chan_cmd_q[chan_idx].ranges;
+    // The checker reads only the ranges of channels marked active or reserved.
+    assign sched_chk_ranges_o[chan_idx] = chan_ranges_q[chan_idx];
+    // Reservations older than the candidate's, or all of them when the
+    // candidate holds none; never the candidate itself. From flops only.
+    assign sched_chk_reserved_o[chan_idx] = chan_reserved_q[chan_idx] &&
+                                            (cand_q.chan != ChanId) &&
+                                            (!cand_reserved || cand_younger_than[chan_idx]);
     assign sched_seq_abort_o[chan_idx] = (chan_state_q[chan_idx] == CH_ABORTING);
-    assign sched_dp_info_o[chan_idx] = chan_cmd_q[chan_idx].info;
+    assign sched_dp_info_o[chan_idx] = chan_info_q[chan_idx];
 
     assign sched_fe_status_o[chan_idx].state = chan_ctl_q[chan_idx].state;
     assign sched_fe_status_o[chan_idx].err_code = chan_ctl_q[chan_idx].err_code;
@@ -460,6 +512,55 @@ module iv_scheduler
     assign chan_in_seq_q[chan_idx] = chan_ctl_q[chan_idx].in_seq;
     assign chan_all_issued_q[chan_idx] = chan_ctl_q[chan_idx].all_issued;
   end
+
+  // ---------------------------------------------------------------------------
+  // Reservations: at most one is taken a cycle (one candidate), any number end.
+  // ---------------------------------------------------------------------------
+  assign chan_reserved_q = resv_q.reserved;
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_older
+    assign chan_older_q[chan_idx] = resv_q.older[chan_idx];
+  end
+
+  // The candidate's reservation and the reservations older than it, selected
+  // by a one-hot compare so that no index leaves the arrays.
+  always_comb begin
+    cand_reserved = 1'b0;
+    cand_younger_than = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (cand_q.chan == ChanW'(chan)) begin
+        cand_reserved = chan_reserved_q[chan];
+        for (int unsigned other = 0; other < CHANNELS; other++) begin
+          cand_younger_than[other] = chan_older_q[other][chan];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    resv_d.reserved = (chan_reserved_q | resv_take) & chan_waiting_next;
+    resv_d.older = resv_q.older;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (resv_take[chan]) begin
+        for (int unsigned other = 0; other < CHANNELS; other++) begin
+          resv_d.older[chan][other] = 1'b0;
+          resv_d.older[other][chan] = chan_reserved_q[other];
+        end
+      end
+    end
+  end
+
+  assign resv_en = (|resv_take) || (|resv_drop);
+
+  iv_tmr_reg #(
+      .WIDTH($bits(resv_t))
+  ) u_resv (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (resv_en),
+      .d_i       (resv_d),
+      .q_o       (resv_q),
+      .mismatch_o(resv_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Front-end events and mismatch
@@ -479,7 +580,8 @@ module iv_scheduler
   assign sched_fe_error_o = fe_event_q.error;
   assign sched_fe_flag_o = fe_event_q.flag;
 
-  assign tmr_mismatch_o = (|chan_ctl_mismatch) || (|chan_cmd_mismatch) || cand_valid_mismatch ||
+  assign tmr_mismatch_o = (|chan_ctl_mismatch) || (|chan_info_mismatch) ||
+                          (|chan_ranges_mismatch) || resv_mismatch || cand_valid_mismatch ||
                           cand_mismatch || start_ptr_mismatch || slice_ptr_mismatch ||
                           fe_event_mismatch;
 

@@ -1,6 +1,7 @@
 // Bound checker of iv_group_checker: recomputes the operand ranges with plain
 // integer arithmetic and the start checks from them; a started command never
-// overlaps another channel's active command, and windows and locks behave.
+// overlaps another channel's active command or older reservation, and windows
+// and locks behave.
 module iv_group_checker_checker
   import iv_pkg::*;
 #(
@@ -14,6 +15,7 @@ module iv_group_checker_checker
     input cmd_t sched_chk_cmd_i,
     input logic sched_chk_ecc_err_i,
     input logic [CHANNELS-1:0] sched_chk_active_i,
+    input logic [CHANNELS-1:0] sched_chk_reserved_i,
     input cmd_ranges_t sched_chk_ranges_i[CHANNELS],
     input chk_verdict_e chk_sched_verdict_o,
     input err_e chk_sched_err_o,
@@ -73,6 +75,10 @@ module iv_group_checker_checker
   logic ref_overlap_ok;
   logic ref_hazard;
   logic out_hazard;
+  // Reference hazard split by cause: running commands, older reservations.
+  logic ref_hazard_active;
+  logic ref_hazard_reserved;
+  logic ref_chan_meets;
   chk_verdict_e ref_verdict;
   err_e ref_err;
 
@@ -198,16 +204,21 @@ module iv_group_checker_checker
     end
 
     // Hazards, once from the reference ranges and once from the ranges the
-    // design hands to the scheduler.
+    // design hands to the scheduler, against active commands and older
+    // reservations alike.
     ref_hazard = 1'b0;
     out_hazard = 1'b0;
+    ref_hazard_active = 1'b0;
+    ref_hazard_reserved = 1'b0;
     for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
-      if (sched_chk_active_i[chan] && (int'(sched_chk_chan_i) != chan)) begin
+      ref_chan_meets = 1'b0;
+      if ((sched_chk_active_i[chan] || sched_chk_reserved_i[chan]) &&
+          (int'(sched_chk_chan_i) != chan)) begin
         for (int unsigned opnd = OpndVs1; opnd <= OpndVs2; opnd++) begin
           if (ref_used[opnd] && range_meets(
                   ref_head[opnd], ref_tail[opnd], sched_chk_ranges_i[chan].vd
               )) begin
-            ref_hazard = 1'b1;
+            ref_chan_meets = 1'b1;
           end
         end
         if (ref_used[OpndVd] && (range_meets(
@@ -217,7 +228,15 @@ module iv_group_checker_checker
             ) || range_meets(
                 ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vs2
             ))) begin
+          ref_chan_meets = 1'b1;
+        end
+        if (ref_chan_meets) begin
           ref_hazard = 1'b1;
+          if (sched_chk_active_i[chan]) begin
+            ref_hazard_active = 1'b1;
+          end else begin
+            ref_hazard_reserved = 1'b1;
+          end
         end
         if (out_ranges_meet(
                 chk_sched_ranges_o.vs1, sched_chk_ranges_i[chan].vd
@@ -432,6 +451,41 @@ module iv_group_checker_checker
 
   c_hazard_wait :
   cover property (@(posedge clk_i) disable iff (reset_active) sched_chk_valid_i && verdict_wait);
+
+  logic cand_in_reserved;
+
+  always_comb begin
+    cand_in_reserved = 1'b0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if ((int'(sched_chk_chan_i) == chan) && sched_chk_reserved_i[chan]) begin
+        cand_in_reserved = 1'b1;
+      end
+    end
+  end
+
+  // A reservation is never also an active command of the same channel.
+  a_reserved_not_active :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      (sched_chk_reserved_i & sched_chk_active_i) == '0);
+
+  // A candidate is never compared with its own reservation.
+  a_reserved_not_candidate :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i |-> !cand_in_reserved);
+
+  // The pool window query ignores reservations.
+  c_query_reserved_only :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      !chk_fe_query_hit_o && (sched_chk_reserved_i != '0));
+
+  // A wait caused by an older reservation alone, with no running conflict.
+  c_wait_reserved_only :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i && verdict_wait && ref_hazard_reserved && !ref_hazard_active);
+
+  c_wait_active_and_reserved :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i && verdict_wait && ref_hazard_reserved && ref_hazard_active);
 
   c_reject_cmd_ecc :
   cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_err_o == ERR_CMD_ECC);

@@ -1,6 +1,7 @@
 // Bound assertions of iv_scheduler: active commands never conflict, a started
-// command never falls back to waiting, at most one context per channel in the
-// sequencer, FIFO pops only on retirement or rejection; covers of the events.
+// command never falls back to waiting, reservations follow an age model, at
+// most one context per channel in the sequencer, FIFO pops only on retirement
+// or rejection; covers of the events.
 module iv_scheduler_checker
   import iv_pkg::*;
 #(
@@ -22,6 +23,8 @@ module iv_scheduler_checker
     input chk_verdict_e                chk_sched_verdict_i,
     input cmd_info_t                   chk_sched_info_i,
     input logic         [CHANNELS-1:0] sched_chk_active_o,
+    input logic         [CHANNELS-1:0] sched_chk_reserved_o,
+    input cmd_ranges_t                 chk_sched_ranges_i,
     input cmd_ranges_t                 sched_chk_ranges_o       [CHANNELS],
     input logic                        sched_seq_ctx_valid_o,
     input slice_ctx_t                  sched_seq_ctx_o,
@@ -43,7 +46,9 @@ module iv_scheduler_checker
     input chan_status_t                sched_fe_status_o        [CHANNELS],
     input chan_state_e                 chan_state_q             [CHANNELS],
     input logic         [CHANNELS-1:0] chan_in_seq_q,
-    input logic         [CHANNELS-1:0] chan_all_issued_q
+    input logic         [CHANNELS-1:0] chan_all_issued_q,
+    input logic         [CHANNELS-1:0] chan_reserved_q,
+    input logic         [CHANNELS-1:0] chan_older_q             [CHANNELS]
 );
 
   function automatic logic ranges_overlap(input range_t range_a, input range_t range_b);
@@ -101,6 +106,24 @@ module iv_scheduler_checker
   logic         [MaxChannels-1:0]               in_seq_all;
   logic         [MaxChannels-1:0]               all_issued_all;
 
+  // Reference reservations: taken on a channel's first WAIT, ended when it
+  // leaves WAITING, aged by a stamp from a counter that never wraps in a run.
+  logic                                         cand_reserved_ref;
+  logic         [   CHANNELS-1:0]               cand_self;
+  logic         [   CHANNELS-1:0]               resv_take_ref;
+  logic         [   CHANNELS-1:0]               resv_ref_q;
+  logic         [   CHANNELS-1:0]               resv_ref_d;
+  logic         [   CHANNELS-1:0][        31:0] resv_stamp_q;
+  logic         [           31:0]               resv_count_q;
+  cmd_ranges_t  [   CHANNELS-1:0]               resv_ranges_q;
+  cmd_ranges_t  [   CHANNELS-1:0]               ranges_now;
+  logic         [   CHANNELS-1:0]               reserved_mask_ref;
+  logic         [   CHANNELS-1:0]               cand_older_ref;
+  logic         [   CHANNELS-1:0]               active_conflict;
+  logic         [   CHANNELS-1:0]               resv_ranges_match;
+  logic                                         age_matrix_match;
+  logic                                         cand_oldest;
+
   // Values of the previous cycle, for properties that compare across an edge.
   logic                                         init_done_prev_q;
   logic         [   CHANNELS-1:0]               in_seq_prev_q;
@@ -142,6 +165,19 @@ module iv_scheduler_checker
     assign written_with_event[chan_idx] = status_now[chan_idx].written +
         StepW'(write_hit[chan_idx]);
 
+    assign ranges_now[chan_idx] = sched_chk_ranges_o[chan_idx];
+    assign cand_self[chan_idx] = (sched_chk_chan_o == ChanId);
+    assign resv_take_ref[chan_idx] = verdict_hit[chan_idx] &&
+        (chk_sched_verdict_i == CHK_WAIT) && !resv_ref_q[chan_idx];
+    // The design's ways out of WAITING: START, REJECT, or the head going away.
+    assign resv_ref_d[chan_idx] = (resv_ref_q[chan_idx] || resv_take_ref[chan_idx]) &&
+        !start_hit[chan_idx] && !reject_hit[chan_idx] && fifo_sched_head_valid_i[chan_idx];
+    assign active_conflict[chan_idx] = running[chan_idx] && !cand_self[chan_idx] && cmds_conflict(
+        chk_sched_ranges_i, ranges_now[chan_idx]
+    );
+    assign resv_ranges_match[chan_idx] = !resv_ref_q[chan_idx] ||
+        (ranges_now[chan_idx] == resv_ranges_q[chan_idx]);
+
     for (genvar other_idx = 0; other_idx < CHANNELS; other_idx++) begin : gen_pair
       assign pair_conflict[chan_idx][other_idx] = (other_idx > chan_idx) &&
           sched_chk_active_o[chan_idx] && sched_chk_active_o[other_idx] &&
@@ -164,6 +200,54 @@ module iv_scheduler_checker
     written_with_event_prev_q <= written_with_event;
     for (int chan = 0; chan < CHANNELS; chan++) begin
       tag_prev_q[chan] <= status_now[chan].tag;
+    end
+  end
+
+  // Reference reservations, stamps and the ranges saved at the first WAIT.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_ref_q   <= '0;
+      resv_count_q <= '0;
+    end else begin
+      resv_ref_q <= resv_ref_d;
+      if (|resv_take_ref) begin
+        resv_count_q <= resv_count_q + 32'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (resv_take_ref[chan]) begin
+        resv_stamp_q[chan]  <= resv_count_q;
+        resv_ranges_q[chan] <= chk_sched_ranges_i;
+      end
+    end
+  end
+
+  // The expected mask: reservations older than the candidate's, or all of them
+  // when it holds none, never the candidate itself; and the design's age
+  // matrix agrees with the stamps on every pair of live reservations.
+  always_comb begin
+    cand_reserved_ref = |(resv_ref_q & cand_self);
+    cand_older_ref = '0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      for (int other = 0; other < CHANNELS; other++) begin
+        if (cand_self[other] && (resv_stamp_q[chan] < resv_stamp_q[other])) begin
+          cand_older_ref[chan] = 1'b1;
+        end
+      end
+    end
+    reserved_mask_ref = resv_ref_q & ~cand_self & ({CHANNELS{!cand_reserved_ref}} | cand_older_ref);
+    cand_oldest = cand_reserved_ref && ((resv_ref_q & cand_older_ref & ~cand_self) == '0);
+    age_matrix_match = 1'b1;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      for (int other = 0; other < CHANNELS; other++) begin
+        if (resv_ref_q[chan] && resv_ref_q[other] && (chan != other) &&
+            (chan_older_q[chan][other] != (resv_stamp_q[chan] < resv_stamp_q[other]))) begin
+          age_matrix_match = 1'b0;
+        end
+      end
     end
   end
 
@@ -213,6 +297,57 @@ module iv_scheduler_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
       seq_sched_rpt_valid_i |-> (32'(seq_sched_rpt_i.chan) < CHANNELS) &&
       in_seq_all[seq_sched_rpt_i.chan]);
+
+  // ---------------------------------------------------------------------------
+  // Reservations
+  // ---------------------------------------------------------------------------
+  a_resv_as_reference :
+  assert property (@(posedge clk_i) disable iff (checks_off) chan_reserved_q == resv_ref_q);
+
+  // Live reservations are totally ordered by age, oldest first taken.
+  a_resv_age_order :
+  assert property (@(posedge clk_i) disable iff (checks_off) age_matrix_match);
+
+  // The checker sees exactly the reservations older than the candidate's.
+  a_resv_mask :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_valid_o |-> (sched_chk_reserved_o == reserved_mask_ref));
+
+  a_resv_mask_not_cand :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_valid_o |-> ((sched_chk_reserved_o & cand_self) == '0));
+
+  // The oldest reservation is checked against running commands only, and so
+  // waits only on a running command that conflicts with it.
+  a_oldest_no_resv :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && cand_oldest |-> (sched_chk_reserved_o == '0));
+
+  a_oldest_waits_on_active :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && cand_oldest && (chk_sched_verdict_i == CHK_WAIT) |-> (|active_conflict));
+
+  // A reservation holds the ranges of the command's first WAIT.
+  a_resv_ranges :
+  assert property (@(posedge clk_i) disable iff (checks_off) &resv_ranges_match);
+
+  c_resv_wait_only :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && (chk_sched_verdict_i == CHK_WAIT) && !(|active_conflict));
+
+  c_resv_two :
+  cover property (@(posedge clk_i) disable iff (checks_off) !$onehot0(chan_reserved_q));
+
+  c_resv_younger_waits :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && cand_reserved_ref && !cand_oldest && (chk_sched_verdict_i == CHK_WAIT));
+
+  c_resv_oldest_starts :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && cand_oldest && (chk_sched_verdict_i == CHK_START) &&
+      !$onehot0(
+      chan_reserved_q
+  ));
 
   // ---------------------------------------------------------------------------
   // Per-channel properties
@@ -349,6 +484,11 @@ module iv_scheduler_checker
     a_done_error_exclusive :
     assert property (@(posedge clk_i) disable iff (checks_off)
         !(sched_fe_done_o[chan_idx] && sched_fe_error_o[chan_idx]));
+
+    // A reservation exists only while its channel waits.
+    a_resv_waiting :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        chan_reserved_q[chan_idx] |-> (state_now[chan_idx] == CH_WAITING));
 
     c_sched_slice :
     cover property (@(posedge clk_i) disable iff (checks_off) ctx_hit[chan_idx]);

@@ -69,16 +69,17 @@ module tb_scheduler
     output logic chk_tmr_mismatch_o
 );
 
-  cmd_t                        fifo_heads     [CHANNELS];
-  cmd_ranges_t                 active_ranges  [CHANNELS];
-  cmd_info_t                   dp_info        [CHANNELS];
-  chan_status_t                status         [CHANNELS];
-  logic         [RegAddrW-1:0] rd_base        [CHANNELS];
-  logic         [RegAddrW-1:0] rd_limit       [CHANNELS];
-  logic         [RegAddrW-1:0] wr_base        [CHANNELS];
-  logic         [RegAddrW-1:0] wr_limit       [CHANNELS];
+  cmd_t                        fifo_heads         [CHANNELS];
+  cmd_ranges_t                 active_ranges      [CHANNELS];
+  cmd_info_t                   dp_info            [CHANNELS];
+  chan_status_t                status             [CHANNELS];
+  logic         [RegAddrW-1:0] rd_base            [CHANNELS];
+  logic         [RegAddrW-1:0] rd_limit           [CHANNELS];
+  logic         [RegAddrW-1:0] wr_base            [CHANNELS];
+  logic         [RegAddrW-1:0] wr_limit           [CHANNELS];
   cmd_t                        cand_cmd;
   logic                        cand_ecc_err;
+  logic         [CHANNELS-1:0] sched_chk_reserved;
   cmd_info_t                   verdict_info;
   cmd_ranges_t                 verdict_ranges;
 
@@ -109,6 +110,7 @@ module tb_scheduler
       .sched_chk_cmd_o          (cand_cmd),
       .sched_chk_ecc_err_o      (cand_ecc_err),
       .sched_chk_active_o       (sched_chk_active_o),
+      .sched_chk_reserved_o     (sched_chk_reserved),
       .sched_chk_ranges_o       (active_ranges),
       .chk_sched_verdict_i      (chk_sched_verdict_o),
       .chk_sched_err_i          (chk_sched_err_o),
@@ -143,32 +145,33 @@ module tb_scheduler
       .CHANNELS(CHANNELS),
       .NREG    (NREG)
   ) u_checker (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .sched_chk_valid_i  (sched_chk_valid_o),
-      .sched_chk_chan_i   (sched_chk_chan_o),
-      .sched_chk_cmd_i    (cand_cmd),
-      .sched_chk_ecc_err_i(cand_ecc_err),
-      .sched_chk_active_i (sched_chk_active_o),
-      .sched_chk_ranges_i (active_ranges),
-      .chk_sched_verdict_o(chk_sched_verdict_o),
-      .chk_sched_err_o    (chk_sched_err_o),
-      .chk_sched_info_o   (verdict_info),
-      .chk_sched_ranges_o (verdict_ranges),
-      .fe_chk_win_we_i    (fe_chk_win_we_i),
-      .fe_chk_win_chan_i  (fe_chk_win_chan_i),
-      .fe_chk_win_sel_i   (fe_chk_win_sel_i),
-      .fe_chk_win_base_i  (fe_chk_win_base_i),
-      .fe_chk_win_limit_i (fe_chk_win_limit_i),
-      .fe_chk_lock_set_i  (fe_chk_lock_set_i),
-      .chk_fe_lock_o      (chk_fe_lock_o),
-      .chk_fe_rd_base_o   (rd_base),
-      .chk_fe_rd_limit_o  (rd_limit),
-      .chk_fe_wr_base_o   (wr_base),
-      .chk_fe_wr_limit_o  (wr_limit),
-      .fe_chk_query_addr_i(fe_chk_query_addr_i),
-      .chk_fe_query_hit_o (chk_fe_query_hit_o),
-      .tmr_mismatch_o     (chk_tmr_mismatch_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .sched_chk_valid_i   (sched_chk_valid_o),
+      .sched_chk_chan_i    (sched_chk_chan_o),
+      .sched_chk_cmd_i     (cand_cmd),
+      .sched_chk_ecc_err_i (cand_ecc_err),
+      .sched_chk_active_i  (sched_chk_active_o),
+      .sched_chk_reserved_i(sched_chk_reserved),
+      .sched_chk_ranges_i  (active_ranges),
+      .chk_sched_verdict_o (chk_sched_verdict_o),
+      .chk_sched_err_o     (chk_sched_err_o),
+      .chk_sched_info_o    (verdict_info),
+      .chk_sched_ranges_o  (verdict_ranges),
+      .fe_chk_win_we_i     (fe_chk_win_we_i),
+      .fe_chk_win_chan_i   (fe_chk_win_chan_i),
+      .fe_chk_win_sel_i    (fe_chk_win_sel_i),
+      .fe_chk_win_base_i   (fe_chk_win_base_i),
+      .fe_chk_win_limit_i  (fe_chk_win_limit_i),
+      .fe_chk_lock_set_i   (fe_chk_lock_set_i),
+      .chk_fe_lock_o       (chk_fe_lock_o),
+      .chk_fe_rd_base_o    (rd_base),
+      .chk_fe_rd_limit_o   (rd_limit),
+      .chk_fe_wr_base_o    (wr_base),
+      .chk_fe_wr_limit_o   (wr_limit),
+      .fe_chk_query_addr_i (fe_chk_query_addr_i),
+      .chk_fe_query_hit_o  (chk_fe_query_hit_o),
+      .tmr_mismatch_o      (chk_tmr_mismatch_o)
   );
 
 endmodule
