@@ -103,3 +103,13 @@ issues.
 - The element-wise latency has 3 cycles of margin at R = 256 (789 of 792);
   fix write-backs caused by upsets during a command take port slots too and
   can use that margin up.
+- A correctable error in a command FIFO entry is corrected in the head on
+  every read but neither written back into the entry nor counted; a second
+  upset in the same half of a queued entry turns it into a CMD_ECC
+  rejection.
+- Bound checkers without a reset-seen guard (the TMR register's, for
+  example) can fire on random initial state if a testbench clocks the design
+  before it drives reset; every testbench here drives reset first.
+- The Wishbone master of cocotbext-wishbone keeps one request in flight, so
+  the top-level tests drive back-to-back pipelined traffic with their own
+  small master and use cocotbext-wishbone's for one test only.
