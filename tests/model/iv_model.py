@@ -169,13 +169,17 @@ def is_illegal(cmd, gather_scatter_built=False):
     return False
 
 
-def check(cmd, chan, windows, active, nreg, ecc_err=False, gather_scatter_built=False):
+def check(cmd, chan, windows, active, nreg, ecc_err=False, gather_scatter_built=False,
+          reserved=None):
     """Start check of one candidate: (verdict, err).
 
     windows: {'rd': (base, limit), 'wr': (base, limit)} of the candidate's
     channel (inclusive). active: {chan: ranges-dict} of active commands; the
-    candidate's own channel is ignored if present. verdict is 'start',
-    'reject' or 'wait'; err is the rejection code (0 unless rejected).
+    candidate's own channel is ignored if present. reserved: {chan:
+    ranges-dict} of the waiting commands whose reservation is older than the
+    candidate's; they hold the candidate back exactly as active commands do,
+    and play no part in any other rule. verdict is 'start', 'reject' or
+    'wait'; err is the rejection code (0 unless rejected).
     """
     if ecc_err:
         return "reject", ERR_CMD_ECC
@@ -206,8 +210,9 @@ def check(cmd, chan, windows, active, nreg, ecc_err=False, gather_scatter_built=
     elif fields.opcode in (OP_GATHER, OP_SCATTER):
         if overlaps(vd, rng["vs1"]) or overlaps(vd, rng["vs2"]):
             return "reject", ERR_OVERLAP
-    # Hazards against other channels' active commands
-    for other_chan, other in active.items():
+    # Hazards against other channels' active commands and older reservations
+    holders = list(active.items()) + list((reserved or {}).items())
+    for other_chan, other in holders:
         if other_chan == chan or other is None:
             continue
         for name in ("vs1", "vs2"):

@@ -21,7 +21,9 @@ GROUPS = {
     "bad_input_corners": ["test_rejections", "test_bus_errors",
                           "test_preempted_writer_and_waiting_reader",
                           "test_double_bit_upset_in_dot_operand",
-                          "test_reset_with_eight_commands_in_flight"],
+                          "test_reset_with_eight_commands_in_flight",
+                          "test_waiting_reader_not_overtaken",
+                          "test_bus_requests_around_reset"],
     "random": ["test_random_seed1", "test_random_seed2"],
     "targets": ["test_latency_targets", "test_slice_wait_and_scrub_sweep"],
 }

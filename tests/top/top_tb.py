@@ -6,10 +6,11 @@ import cocotb
 from pathlib import Path
 import numpy as np
 from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.wishbone.driver import WBOp, WishboneMaster
 
 from model import iv_model as ivm
-from tb_env import SETTLE, TopEnv, SRC_SCRUB_BIT, GRANT_ADDR_LSB, GRANT_ADDR_W
+from tb_env import CLOCK_PS, SETTLE, TopEnv, SRC_SCRUB_BIT, GRANT_ADDR_LSB, GRANT_ADDR_W
 
 NREG = 512
 SEED = int(os.environ.get("TOP_SEED", "1"))
@@ -669,6 +670,241 @@ async def test_preempted_writer_and_waiting_reader(dut):
     assert len(writer_slices) >= 2, "the writer was never preempted"
     dut._log.info(f"writer preempted {len(writer_slices) - 1} times; reader started "
                   f"{start[1] - retire[0]} cycles after the writer retired")
+    env.finish()
+
+
+CHK_WAIT = 0                  # chk_verdict_e value of a wait
+
+
+@cocotb.test()
+async def test_waiting_reader_not_overtaken(dut):
+    """Channel 0's reader waits on channel 1's write to its source; channel 1
+    then queues three more writes to the same registers. The reader holds the
+    older reservation: the retire order is writer 1, reader, writers 2 to 4,
+    and the reader's result is computed from the first write's data. In the
+    second round the reader's other source is written by a longer command on
+    channel 7, so the reader still waits when writer 1 retires and writer 2
+    is already at the head of its queue: only the reservation keeps writer 2
+    from overtaking."""
+    env = await new_env(dut)
+    waits = []
+
+    def wait_hook(cycle):
+        if int(dut.sched_chk_valid.value) and int(dut.chk_sched_verdict.value) == CHK_WAIT:
+            waits.append((cycle, int(dut.sched_chk_chan.value)))
+
+    rng = np.random.default_rng(17)
+    count = 4 * 32                        # int16: R = 0..31
+    reader_count = 4 * 16                 # reads R's first 16 registers and 384..399
+    a_vec, b_vec, c_vec = (random_elements(rng, 4 * 64, 16).astype(np.int16) for _ in range(3))
+    with np.errstate(over="ignore"):
+        first_write = (a_vec[:count] + b_vec[:count]).astype(np.int16)
+        second_source = {False: c_vec[:reader_count],
+                         True: (a_vec[:reader_count] * np.int16(3)).astype(np.int16)}
+        want_reader = {late: (first_write[:reader_count] - src).astype(np.int16)
+                       for late, src in second_source.items()}
+        want_last = (a_vec[:count] + np.int16(-5)).astype(np.int16)
+    checked = []
+
+    async def round_trip(number, late_source):
+        tag = 0x10 * number
+        writers = [command(ivm.OP_ADD, ew16=1, vd=0, vs1=128, vs2=256, count=count, tag=tag + 1),
+                   command(ivm.OP_MUL, ew16=1, vd=0, vs1=128, vs2=256, count=count, tag=tag + 2),
+                   command(ivm.OP_SUB, ew16=1, vd=0, vs1=256, vs2=128, count=count, tag=tag + 3),
+                   command(ivm.OP_ADD, ew16=1, sf=1, vd=0, vs1=128, count=count, scalar=-5,
+                           tag=tag + 4)]
+        reader = command(ivm.OP_SUB, ew16=1, vd=448, vs1=0, vs2=384, count=reader_count,
+                         tag=tag + 8)
+        await load_vector(env, 384, c_vec[:reader_count], 16)
+
+        def reader_hook(cycle, chan, result):
+            if chan == 0 and result.tag == tag + 8:
+                got = backdoor_elements(env, 448, reader_count, 16)
+                want = want_reader[late_source].astype(np.int64)
+                if not np.array_equal(got, want):
+                    env.fail(f"round {number}: reader result differs from the first write's "
+                             f"data at element {int(np.flatnonzero(got != want)[0])}")
+                checked.append(cycle)
+
+        env.retire_hooks.append(reader_hook)
+        env.push_ops(1, writers[0])
+        await env.wait_until(lambda: env.model.chan[1].head_started, 2_000, "writer 1 start")
+        if late_source:
+            # 384..431 = 3 x 128..175, longer than writer 1 and started after it.
+            env.push_ops(7, command(ivm.OP_MUL, ew16=1, sf=1, vd=384, vs1=128, count=4 * 48,
+                                    scalar=3, tag=tag + 9))
+            await env.wait_until(lambda: env.model.chan[7].head_started, 2_000, "writer 7 start")
+        first_wait = len(waits)
+        env.push_ops(0, reader)
+        await env.wait_until(lambda: any(chan == 0 for _, chan in waits[first_wait:]), 200,
+                             "the reader's WAIT")
+        for cmd in writers[1:]:
+            env.push_ops(1, cmd)
+        await env.drain()
+        assert env.model.chan[1].head_started and len(env.model.chan[1].fifo) == 4, (
+            "test needs writer 1 still running behind the queued writers")
+        await env.check_everything(bus_pool=True)
+        env.retire_hooks.remove(reader_hook)
+        got_last = backdoor_elements(env, 0, count, 16)
+        assert np.array_equal(got_last, want_last.astype(np.int64)), "R differs from writer 4"
+        mine = [(cycle, chan, result) for cycle, chan, _, result in env.retire_log
+                if result.tag >> 4 == number]
+        order = [result.tag & 0xF for _, _, result in mine]
+        want_order = [1, 9, 8, 2, 3, 4] if late_source else [1, 8, 2, 3, 4]
+        assert order == want_order, (
+            f"round {number}: retire order {order} (1..4 writers, 8 the reader, 9 channel 7), "
+            f"expected {want_order}")
+        retire_w1 = mine[0][0]
+        retire_reader = next(cycle for cycle, chan, result in mine if chan == 0)
+        starts_1 = [cycle for cycle, chan in env.start_log if chan == 1 and cycle >= retire_w1]
+        start_reader = [cycle for cycle, chan in env.start_log if chan == 0][-1]
+        assert retire_w1 <= start_reader < starts_1[0], (
+            f"round {number}: reader started at {start_reader}; writer 1 retired at "
+            f"{retire_w1}, writer 2 started at {starts_1[0]}")
+        assert starts_1[0] >= retire_reader, "writer 2 started before the reader retired"
+        dut._log.info(f"round {number}: reader started {start_reader - retire_w1} cycles after "
+                      f"writer 1 retired, writer 2 {starts_1[0] - start_reader} cycles after it")
+
+    async def body():
+        await load_vector(env, 128, a_vec, 16)
+        await load_vector(env, 256, b_vec, 16)
+        env.cycle_hooks.append(wait_hook)
+        await round_trip(0, late_source=False)
+        await round_trip(1, late_source=True)
+
+    await env.guarded(body(), 30_000)
+    assert len(checked) == 2, f"the reader's result was checked {len(checked)} times of 2"
+    env.finish()
+
+
+class RawRequest:
+    """A request driven by the reset test's own master, and its expectation."""
+
+    def __init__(self, we, adr, dat, kind, value=None):
+        self.we, self.adr, self.dat = we, adr, dat
+        self.kind, self.value = kind, value
+        self.got = None
+        self.data = None
+
+
+def raw_requests(env):
+    model = env.model
+    return [
+        RawRequest(0, ivm.global_addr(ivm.G_ID), 0, "ack", ivm.ID_VALUE),
+        RawRequest(0, ivm.global_addr(ivm.G_PARAMS), 0, "ack", model.params_word()),
+        RawRequest(1, ivm.chan_addr(3, ivm.IRQ_ENABLE), ivm.IRQ_ERROR, "ack"),
+        RawRequest(0, ivm.chan_addr(3, ivm.IRQ_ENABLE), 0, "ack", ivm.IRQ_ERROR),
+        RawRequest(0, ivm.chan_addr(2, ivm.RD_WINDOW) + 4, 0, "err"),
+        RawRequest(0, ivm.chan_addr(5, ivm.RETIRED), 0, "ack", 0),
+        RawRequest(0, ivm.pool_addr(17), 0, "ack", 0),
+        RawRequest(0, ivm.global_addr(0x7F8), 0, "err"),
+        RawRequest(0, ivm.chan_addr(7, ivm.LOCK), 0, "ack", 0),
+    ]
+
+
+async def reset_with_bus_busy(env, reset_cycles, release_fraction, rounds):
+    """Assert rst_ni, present requests back to back from the first cycle of
+    reset on, release rst_ni mid-cycle, keep presenting. Every request is
+    either refused by STALL or accepted and answered once, in order; STALL is
+    high until the reset synchroniser lets go (second edge after release)."""
+    dut = env.dut
+    clk = dut.clk_i
+    pending = [req for _ in range(rounds) for req in raw_requests(env)]
+    outstanding = []
+    answered = []
+    problems = []
+    release = {"edges": None}
+
+    await RisingEdge(clk)
+    await Timer(CLOCK_PS // 3, unit="ps")
+    env.in_reset = True
+    dut.rst_ni.value = 0
+
+    async def releaser():
+        for _ in range(reset_cycles):
+            await RisingEdge(clk)
+        await Timer(int(CLOCK_PS * release_fraction), unit="ps")
+        dut.rst_ni.value = 1
+        release["edges"] = 0
+        while True:
+            await RisingEdge(clk)
+            release["edges"] += 1
+
+    task = cocotb.start_soon(releaser())
+    await RisingEdge(clk)
+    limit = reset_cycles + 2 * env.nreg + 200
+    presented = None
+    for cycle in range(limit):
+        if presented is None and pending:
+            presented = pending.pop(0)
+        dut.wb_cyc_i.value = int(presented is not None or bool(outstanding))
+        dut.wb_stb_i.value = int(presented is not None)
+        if presented is not None:
+            dut.wb_we_i.value = presented.we
+            dut.wb_adr_i.value = presented.adr
+            dut.wb_dat_i.value = presented.dat
+            dut.wb_sel_i.value = 0xFF
+        await ReadOnly()
+        in_reset = int(dut.rst_ni.value) == 0 or release["edges"] is None or release["edges"] < 2
+        stall = int(dut.wb_stall_o.value)
+        ack, err = int(dut.wb_ack_o.value), int(dut.wb_err_o.value)
+        if in_reset and not stall:
+            problems.append(f"cycle {cycle}: STALL low in reset (release edges {release['edges']})")
+        if ack or err:
+            if not outstanding:
+                problems.append(f"cycle {cycle}: {'ACK' if ack else 'ERR'} with nothing accepted")
+            else:
+                req = outstanding.pop(0)
+                req.got = "ack" if ack else "err"
+                req.data = dut.wb_dat_o.value.to_unsigned() if ack and not req.we else None
+                answered.append(req)
+        if presented is not None and not stall:
+            outstanding.append(presented)    # accepted at the coming edge
+            presented = None
+        await RisingEdge(clk)
+        if not pending and presented is None and not outstanding and release["edges"]:
+            break
+    else:
+        problems.append(f"{len(outstanding)} accepted requests never answered; "
+                        f"{len(pending)} never accepted")
+    task.cancel()
+    dut.wb_cyc_i.value = 0
+    dut.wb_stb_i.value = 0
+    for req in answered:
+        if req.got != req.kind:
+            problems.append(f"0x{req.adr:04x}: {req.got.upper()}, expected {req.kind.upper()}")
+        elif req.value is not None and req.data != req.value:
+            problems.append(f"0x{req.adr:04x}: read 0x{req.data:x}, expected 0x{req.value:x}")
+    assert not problems, "; ".join(problems[:6])
+    return len(answered)
+
+
+@cocotb.test()
+async def test_bus_requests_around_reset(dut):
+    """Requests presented during reset and in the cycles right after rst_ni
+    rises are never accepted without a response: STALL stays high until the
+    block leaves reset, then every accepted request is answered in order;
+    afterwards the block works normally."""
+    env = TopEnv(dut, drive_bus=False)
+    await env.start()
+    answered = []
+
+    async def body():
+        for reset_cycles, fraction in ((1, 0.2), (2, 0.5), (3, 0.8), (5, 0.35)):
+            answered.append(await reset_with_bus_busy(env, reset_cycles, fraction, rounds=2))
+        env.model.reset()
+        env.irq_write_cycle = [-(10 ** 9)] * env.channels
+        env.last_event = [env.cycle] * env.channels
+        env.recent_retired.clear()
+        env.irq_rise = [None] * env.channels
+        env.drive_bus = True
+        env.in_reset = False
+        await env.check_everything(bus_pool=True)
+        env.push_ops(4, command(ivm.OP_ADD, vd=300, vs1=0, vs2=8, count=64, tag=0x44))
+        await env.check_everything()
+
+    await env.guarded(body(), 20_000)
+    assert all(count == 2 * len(raw_requests(env)) for count in answered), answered
     env.finish()
 
 

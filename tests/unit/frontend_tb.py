@@ -25,6 +25,9 @@ TB_RANGES = 4            # active ranges the wrapper's query model holds
 READ_LATENCY = 3         # port grant to read response (specification: Wishbone timing)
 PULSE_SLACK = 1          # a control, window or lock pulse: accept cycle or the next
 HIT_SLACK = 2            # ERR of a window write at most two cycles after its query hit
+# The pool window's port request is a flop: the range check of one cycle
+# decides the request of the next (specification: Wishbone timing). A write
+# may therefore be granted in the cycle its check first hits, never later.
 IDLE_FREE_LIMIT = 2      # free port cycles a waiting window access may leave unused
 VLEN = 64
 
@@ -365,7 +368,9 @@ class WinAccess:
         self.data = req.dat
         self.accept = cycle
         self.granted = None
-        self.hit = None
+        self.hit = None          # first waiting cycle whose range check hit
+        self.block = None        # grants after this cycle are refused
+        self.covered_at_accept = False
         self.dropped = None
         self.responded = None
         self.idle_free = 0
@@ -416,6 +421,9 @@ class Bench:
         self.port_free = lambda cycle: True
         self.pool = {}
         self.monitor_hooks = []
+        # Requests presented on the bus while rst_ni is low (specification:
+        # STALL is high in reset, so none is accepted).
+        self.reset_bus_noise = False
 
     # -- neighbours ---------------------------------------------------------------
     def reset_neighbours(self):
@@ -428,6 +436,8 @@ class Bench:
         self.chk_wr = [(0, nreg - 1)] * chans
         self.chk_lock = [0] * chans
         self.ranges = [None] * TB_RANGES
+        self.cur_ranges = [None] * TB_RANGES
+        self.range_events = []   # (cycle, index, head_tail) applied when driven
         self.scrub = {"addr": 0, "sweeps": 0, "uncorr": 0, "last_addr": 0, "last_syndrome": 0}
         self.init_done = 0
         self.next_events = []
@@ -514,6 +524,10 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         await Timer(CLOCK_NS * 4 // 10, unit="ns")
+        # The master lets go of the bus as reset ends.
+        if self.drive_bus:
+            self._set("wb_cyc_i", 0)
+            self._set("wb_stb_i", 0)
         self.dut.rst_ni.value = 1
         self.cache["rst_ni"] = 1
         await RisingEdge(self.dut.clk_i)
@@ -650,6 +664,14 @@ class Bench:
     def set_range(self, index, head_tail):
         self.ranges[index] = head_tail
 
+    def set_range_at(self, cycle, index, head_tail):
+        """Drive an active range from the given cycle on (cycle-exact)."""
+        self.range_events.append((cycle, index, head_tail))
+
+    def covered(self, reg):
+        """Some range driven this cycle holds register `reg`."""
+        return any(rng is not None and rng[0] <= reg <= rng[1] for rng in self.cur_ranges)
+
     # -- the cycle loop -------------------------------------------------------------
     def _drive_idle(self):
         for name, value in (("wb_cyc_i", 0), ("wb_stb_i", 0), ("wb_we_i", 0), ("wb_adr_i", 0),
@@ -690,6 +712,7 @@ class Bench:
             self.cycle += 1
             if self.in_reset:
                 self._drive_idle()
+                await self._check_in_reset()
                 continue
             self._drive()
             self.snaps[self.cycle] = self.model.regfile(self.inputs())
@@ -701,6 +724,29 @@ class Bench:
                 self.fail(f"bench exception {exc!r}")
                 raise
             self._advance_master()
+
+    async def _check_in_reset(self):
+        """While rst_ni is low: STALL high, no response, whatever the bus does."""
+        dut = self.dut
+        asserted = self.cache.get("rst_ni") == 0
+        if asserted and self.reset_bus_noise and self.drive_bus:
+            rng = self.rng
+            self._set("wb_cyc_i", 1)
+            self._set("wb_stb_i", 1)
+            self._set("wb_we_i", rng.getrandbits(1))
+            self._set("wb_adr_i", rng.choice((pool_addr(rng.randrange(self.cfg.nreg)),
+                                              chan_addr(0, CMD_HI), global_addr(G_ID),
+                                              rng.getrandbits(16))))
+            self._set("wb_dat_i", rng.getrandbits(64))
+            self._set("wb_sel_i", 0xFF)
+            self.count("requests presented in reset")
+        await ReadOnly()
+        if not asserted or self.cache.get("rst_ni") != 0:
+            return
+        if int(dut.wb_stall_o.value) != 1:
+            self.fail("STALL low while rst_ni is low")
+        if int(dut.wb_ack_o.value) or int(dut.wb_err_o.value):
+            self.fail("ACK or ERR while rst_ni is low")
 
     def _drive(self):
         now = self.cycle
@@ -757,6 +803,10 @@ class Bench:
         self._set("chk_fe_wr_base_flat_i", flats["wr_base"])
         self._set("chk_fe_wr_limit_flat_i", flats["wr_limit"])
         self._set("chk_fe_lock_i", lock)
+        for event in [item for item in self.range_events if item[0] <= now]:
+            self.range_events.remove(event)
+            self.ranges[event[1]] = event[2]
+        self.cur_ranges = list(self.ranges)
         valid = heads = tails = 0
         for index, head_tail in enumerate(self.ranges):
             if head_tail is not None:
@@ -914,6 +964,10 @@ class Bench:
                                   f"{kind.upper()}, expected ERR")
                     if win.granted is not None:
                         self.fail(f"{req}: window write refused after reaching the port")
+                elif win.granted is None and kind == "err" and win.covered_at_accept:
+                    # The range held the register only in the accept cycle: a
+                    # check made in that cycle may refuse the write.
+                    self.count("window_write_refused_at_accept")
                 elif win.granted is None:
                     self.fail(f"{req}: {kind.upper()} of a window write never granted")
                 else:
@@ -976,12 +1030,22 @@ class Bench:
                 if sig["fe_chk_query_addr_o"] != win.reg:
                     self.fail(f"{win.req}: query address {sig['fe_chk_query_addr_o']} while the "
                               f"write to register {win.reg} waits")
+                if sig["chk_fe_query_hit_o"] != int(self.covered(win.reg)):
+                    self.fail(f"{win.req}: query hit {sig['chk_fe_query_hit_o']} disagrees with "
+                              f"the driven ranges {self.cur_ranges}")
                 if sig["chk_fe_query_hit_o"] and win.hit is None:
                     win.hit = now
+                    # A range that already held the register when the write
+                    # was accepted was seen by the check of that cycle too.
+                    held = now == win.accept + 1 and win.covered_at_accept
+                    win.block = win.accept if held else now
                     self.count("window_write_hit")
             if valid:
                 if req["we"] != win.we or req["addr"] != win.reg:
                     self.fail(f"{win.req}: port request we={req['we']} addr={req['addr']}")
+                if win.block is not None and win.block < now:
+                    self.fail(f"{win.req}: port request in cycle {now}, after the range check "
+                              f"of cycle {win.block} hit")
                 if win.we and req["wdata"] != hsiao.encode(win.data):
                     self.fail(f"{win.req}: port write codeword 0x{req['wdata']:x}, Hsiao "
                               f"encode gives 0x{hsiao.encode(win.data):x}")
@@ -999,9 +1063,16 @@ class Bench:
             if win is None or win.accept >= now:
                 self.fail("pool port granted to the front end with no window access waiting")
                 return
-            if win.hit is not None:
-                self.fail(f"{win.req}: window write reached the port in or after a cycle its "
-                          f"query hit an active range (hit {win.hit}, grant {now})")
+            if win.block is not None and win.block < now:
+                self.fail(f"{win.req}: window write reached the port after the cycle its "
+                          f"range check hit (hit {win.block}, grant {now})")
+            elif win.hit is not None:
+                # Granted in the very cycle its check first hit: the request
+                # was decided by the cycle before, and the write lands before
+                # the command's first pool access. It completes with ACK.
+                win.hit = None
+                win.block = None
+                self.count("window_write_granted_in_hit_cycle")
             win.granted = now
             self.count("window_grant")
             if win.we:
@@ -1038,6 +1109,7 @@ class Bench:
         if where[0] == "pool":
             req.cls = "window"
             req.win = WinAccess(req, where[1], now)
+            req.win.covered_at_accept = bool(req.we) and self.covered(where[1])
             self.wins.append(req.win)
             return
         req.cls = "reg"
@@ -1181,8 +1253,10 @@ async def started(dut, seed, init=True, **kwargs):
 @cocotb.test()
 async def test_reset_values(dut):
     """Every register's reset value on every channel page and the global page,
-    INIT_STATUS before and after zeroize, outputs at reset."""
+    INIT_STATUS before and after zeroize, outputs at reset; STALL high in reset
+    while requests are presented."""
     bench = Bench(dut, 11)
+    bench.reset_bus_noise = True
     await bench.start(init_cycles=bench.cfg.nreg)
     cfg = bench.cfg
 
@@ -1880,23 +1954,36 @@ async def test_pool_window(dut):
             assert bench.pool.get(reg, 0) == old
             bench.set_range(2, None)
             await bench.cycles(2)
-        # The hit appears in the very cycle the port frees: the write must not
-        # reach the port (specification: Wishbone timing).
+        # The port request is a flop: the range check of one cycle decides the
+        # request of the next (specification: Wishbone timing). A range that
+        # appears one cycle before the port frees stops the write; one that
+        # appears in the very cycle the port frees is too late to withdraw
+        # the request, and the write, granted in that cycle, completes.
         for delay in (1, 2, 5):
-            reg = rng.randrange(cfg.nreg)
-            old = bench.pool.get(reg, 0)
-            release = {}
-            bench.port_free = lambda cycle: "at" in release and cycle >= release["at"]
-            req = bench.submit(True, pool_addr(reg), rng.getrandbits(64))
-            await bench.wait_until(lambda: req.accept is not None, 50, "acceptance")
-            await bench.cycles(delay)
-            release["at"] = bench.cycle + 1
-            bench.set_range(3, (max(reg - 2, 0), reg))
-            await bench.complete(req)
-            assert req.kind == "err", f"hit in the cycle the port frees (delay {delay})"
-            assert bench.pool.get(reg, 0) == old, "the refused write reached the pool"
-            bench.set_range(3, None)
-            await bench.cycles(2)
+            for lead, granted in ((1, False), (2, False), (0, True)):
+                reg = rng.randrange(cfg.nreg)
+                data = rng.getrandbits(64)
+                old = bench.pool.get(reg, 0)
+                release = {}
+                bench.port_free = lambda cycle: "at" in release and cycle >= release["at"]
+                req = bench.submit(True, pool_addr(reg), data)
+                await bench.wait_until(lambda: req.accept is not None, 50, "acceptance")
+                await bench.cycles(delay)
+                release["at"] = bench.cycle + 3
+                bench.set_range_at(release["at"] - lead, 3, (max(reg - 2, 0), reg))
+                await bench.complete(req)
+                what = f"range {lead} cycles before the port frees (delay {delay})"
+                if granted:
+                    assert req.kind == "ack", f"{what}: {req.kind}, expected ACK"
+                    assert req.win.granted == release["at"], f"{what}: grant {req.win.granted}"
+                    assert bench.pool.get(reg) == hsiao.encode(data), f"{what}: write lost"
+                else:
+                    assert req.kind == "err", f"{what}: {req.kind}, expected ERR"
+                    assert bench.pool.get(reg, 0) == old, f"{what}: the refused write reached the pool"
+                await bench.cycles(2)
+                bench.set_range(3, None)
+                await bench.cycles(2)
+        assert bench.stats.get("window_write_granted_in_hit_cycle", 0) == 3, bench.stats
         bench.port_free = lambda cycle: True
         # Window accesses back to back with register accesses in between.
         reqs = []
@@ -2107,7 +2194,8 @@ async def test_random_traffic(dut):
 @cocotb.test()
 async def test_reset_in_operation(dut):
     """Reset asserted while a window access waits and registers hold values:
-    every register returns to its reset value, no stray response follows."""
+    every register returns to its reset value, no stray response follows;
+    requests presented during reset meet STALL high and get no response."""
     bench = await started(dut, 23)
     cfg, rng = bench.cfg, bench.rng
 
@@ -2125,7 +2213,9 @@ async def test_reset_in_operation(dut):
         req = bench.submit(True, pool_addr(7), 0x1234)
         await bench.wait_until(lambda: req.accept is not None, 50, "acceptance")
         await bench.cycles(2)
-        await bench.reset()
+        bench.reset_bus_noise = True
+        await bench.reset(cycles=6)
+        assert bench.stats.get("requests presented in reset", 0) >= 5, bench.stats
         assert req.kind == "reset"
         bench.port_free = lambda cycle: True
         assert int(dut.fe_scrub_enable_o.value) == 1

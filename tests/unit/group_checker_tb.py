@@ -1,7 +1,8 @@
 """cocotb tests of iv_group_checker against the reference model's check():
-directed edges and thousands of random candidates with random windows and
-active ranges; decoded info and ranges of started commands; window and lock
-registers; the pool-window query."""
+directed edges and thousands of random candidates with random windows,
+active ranges and older reservations; decoded info and ranges of started
+commands; window and lock registers; the pool-window query, which sees
+active commands only."""
 import random
 import sys
 from pathlib import Path
@@ -95,6 +96,9 @@ class CheckerBench:
                         for _ in range(self.channels)]
         self.locks = 0
         self.stats = {}
+        # The reservation input of the interface (channels holding a
+        # reservation older than the candidate's), flattened by the wrapper.
+        self.has_reserved = hasattr(dut, "sched_chk_reserved_i")
 
     async def start(self):
         dut = self.dut
@@ -106,6 +110,8 @@ class CheckerBench:
         dut.sched_chk_cmd_i.value = 0
         dut.sched_chk_ecc_err_i.value = 0
         dut.sched_chk_active_i.value = 0
+        if self.has_reserved:
+            dut.sched_chk_reserved_i.value = 0
         dut.sched_chk_ranges_flat_i.value = 0
         dut.fe_chk_win_we_i.value = 0
         dut.fe_chk_win_chan_i.value = 0
@@ -163,40 +169,58 @@ class CheckerBench:
         assert int(dut.tmr_mismatch_o.value) == 0, "TMR mismatch without an upset"
         await FallingEdge(dut.clk_i)
 
-    async def evaluate(self, cmd, chan, active, ecc_err=False, query=None, label=""):
+    async def evaluate(self, cmd, chan, active, ecc_err=False, query=None, label="",
+                       reserved=None):
         """Present one candidate (at a falling edge) and compare with the model.
 
         active: {chan: ranges dict} of active commands (inactive channels absent).
+        reserved: {chan: ranges dict} of waiting channels whose reservation is
+        older than the candidate's; a channel is active or reserved, not both.
         """
         dut = self.dut
+        reserved = reserved or {}
+        assert not set(active) & set(reserved), "bench: a channel both active and reserved"
+        if reserved and not self.has_reserved:
+            raise AssertionError("tb_group_checker has no sched_chk_reserved_i input: the "
+                                 "reservation rule cannot be driven")
         active_mask = 0
+        reserved_mask = 0
         flat = 0
         for other, ranges in active.items():
             active_mask |= 1 << other
             flat |= pack_ranges(ranges) << (other * RANGES_BITS)
-        # Inactive channels carry random stale ranges: they must be ignored.
+        for other, ranges in reserved.items():
+            reserved_mask |= 1 << other
+            flat |= pack_ranges(ranges) << (other * RANGES_BITS)
+        # Channels neither active nor reserved carry random stale ranges:
+        # they must be ignored.
         for other in range(self.channels):
-            if other not in active:
+            if other not in active and other not in reserved:
                 flat |= random.getrandbits(RANGES_BITS) << (other * RANGES_BITS)
         dut.sched_chk_valid_i.value = 1
         dut.sched_chk_chan_i.value = chan
         dut.sched_chk_cmd_i.value = cmd
         dut.sched_chk_ecc_err_i.value = int(ecc_err)
         dut.sched_chk_active_i.value = active_mask
+        if self.has_reserved:
+            dut.sched_chk_reserved_i.value = reserved_mask
         dut.sched_chk_ranges_flat_i.value = flat
         if query is None:
             query = random.randrange(REG_SPACE if random.random() < 0.1 else self.nreg)
         dut.fe_chk_query_addr_i.value = query
         await ReadOnly()
         want_verdict, want_err = model.check(cmd, chan, self.windows[chan], active,
-                                             self.nreg, ecc_err)
+                                             self.nreg, ecc_err, reserved=reserved)
         got_verdict = VERDICT.get(int(dut.chk_sched_verdict_o.value), "invalid")
         got_err = int(dut.chk_sched_err_o.value)
         where = (f"{label} cmd={cmd:#034x} {model.decode(cmd)} chan={chan} ecc={int(ecc_err)} "
-                 f"windows={self.windows[chan]} active={active}")
+                 f"windows={self.windows[chan]} active={active} reserved={reserved}")
         assert (got_verdict, got_err) == (want_verdict, want_err), (
             f"verdict {got_verdict}/{got_err}, model {want_verdict}/{want_err}: {where}")
         self.count(f"{want_verdict}/{want_err}")
+        if reserved and want_verdict == "wait" and model.check(
+                cmd, chan, self.windows[chan], active, self.nreg, ecc_err)[0] == "start":
+            self.count("wait on a reservation only")
         if want_verdict == "start":
             info = unpack(int(dut.chk_sched_info_o.value), INFO_FIELDS)
             want_info = expected_info(cmd)
@@ -207,12 +231,18 @@ class CheckerBench:
             want_ranges = model.ranges(cmd, self.nreg)
             assert got_ranges == want_ranges, (
                 f"ranges {got_ranges}, model {want_ranges}: {where}")
+        # The pool-window query sees running commands only: a reservation
+        # has not touched the pool yet.
         want_hit = any(rng is not None and rng[0] <= query <= rng[1]
                        for ranges in active.values() for rng in ranges.values())
         got_hit = int(dut.chk_fe_query_hit_o.value)
         assert got_hit == int(want_hit), (
-            f"query hit {got_hit} for register {query}, expected {int(want_hit)}: active={active}")
+            f"query hit {got_hit} for register {query}, expected {int(want_hit)}: active={active} "
+            f"reserved={reserved}")
         self.count(f"query/{int(want_hit)}")
+        if not want_hit and any(rng is not None and rng[0] <= query <= rng[1]
+                                for ranges in reserved.values() for rng in ranges.values()):
+            self.count("query in a reserved range only")
         await FallingEdge(dut.clk_i)
         dut.sched_chk_valid_i.value = 0
         return want_verdict, want_err
@@ -607,3 +637,111 @@ async def windows_and_locks(dut):
     bench.locks = 0
     await FallingEdge(dut.clk_i)
     await bench.check_windows()
+
+
+def random_reserved(rng, bench, candidate, chan, active):
+    """Reservations of waiting channels (neither the candidate's nor an active
+    one): unrelated ranges, or placed against the candidate's ranges."""
+    reserved = {}
+    free = [other for other in range(bench.channels) if other != chan and other not in active]
+    for other in free:
+        if rng.random() < 0.5:
+            continue
+        placed = random_active(rng, bench, candidate, chan)
+        ranges = placed.get(other) or model.ranges(laid_out_command(rng, bench.nreg), bench.nreg)
+        reserved[other] = ranges
+    return reserved
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def reserved_ranges(dut):
+    """Older reservations hold a candidate back like active commands (a
+    source on a reserved vd, a vd on any reserved range), never decide a
+    rejection, and stay out of the pool-window query; random masks and ranges
+    against the model."""
+    bench = CheckerBench(dut)
+    assert bench.has_reserved, ("tb_group_checker has no sched_chk_reserved_i input: the "
+                                "reservation rule cannot be tested")
+    await bench.start()
+    random.seed(21)
+    nreg = bench.nreg
+    chan = min(2, bench.channels - 1)
+    other = (chan + 1) % bench.channels
+    base_cmd = dict(opcode=model.OP_ADD, count=16 * 8, vd_head=40, vs1_head=100, vs2_head=200)
+    cand = model.encode(**base_cmd)
+    vd, vs1, vs2 = (40, 55), (100, 115), (200, 215)
+    # One reservation at every edge of every candidate range, each reserved
+    # operand: the same verdict as if it were active, and no query hit.
+    for target in (vd, vs1, vs2):
+        for other_name in ("vd", "vs1", "vs2"):
+            for label, placed in [("exact", target), ("touch tail", (target[1], target[1] + 3)),
+                                  ("touch head", (target[0] - 3, target[0])),
+                                  ("past tail", (target[1] + 1, target[1] + 4)),
+                                  ("before head", (target[0] - 4, target[0] - 1)),
+                                  ("cover", (target[0] - 1, target[1] + 1))]:
+                ranges = {"vd": (400 % nreg, 400 % nreg), "vs1": None, "vs2": None}
+                ranges[other_name] = placed
+                if other_name != "vd":
+                    ranges["vd"] = (nreg - 1, nreg - 1)
+                for query in (placed[0], placed[1]):
+                    await bench.evaluate(cand, chan, {}, reserved={other: ranges}, query=query,
+                                         label=f"reserved {other_name} {label} vs {target}")
+    # Rejections come first: a reservation never turns a rejection into WAIT.
+    for bad, err in ((dict(base_cmd, vd_head=101), "overlap"), (dict(base_cmd, rsvd_hi=1), "illegal"),
+                     (dict(base_cmd, vd_head=nreg - 1), "range")):
+        await bench.evaluate(model.encode(**bad), chan, {},
+                             reserved={other: {"vd": vs1, "vs1": vd, "vs2": None}},
+                             label=f"{err} beats a reservation")
+    # A reservation and an active command side by side; only the active one
+    # answers the query.
+    if bench.channels > 2:
+        third = (chan + 2) % bench.channels
+        for query in (vs1[0], nreg - 2):
+            await bench.evaluate(cand, chan, {third: {"vd": (nreg - 2, nreg - 2), "vs1": None,
+                                                      "vs2": None}},
+                                 reserved={other: {"vd": vs1, "vs1": None, "vs2": None}},
+                                 query=query, label="reserved and active")
+    # Every channel but the candidate reserved, none conflicting: start.
+    many = {c: {"vd": (nreg - 1 - c, nreg - 1 - c), "vs1": (nreg - 20, nreg - 12), "vs2": None}
+            for c in range(bench.channels) if c != chan}
+    await bench.evaluate(cand, chan, {}, reserved=many, query=nreg - 1,
+                         label="all others reserved, no conflict")
+    assert bench.stats.get("wait on a reservation only", 0) > 20, bench.stats
+    assert bench.stats.get("query in a reserved range only", 0) > 20, bench.stats
+    dut._log.info(f"directed reservation verdicts: {bench.stats}")
+
+    # Random candidates with random active and reserved sets.
+    rng = random.Random(31 + bench.nreg + bench.channels)
+    bench.stats = {}
+    for index in range(6000):
+        if index % 500 == 0:
+            for window_chan in range(bench.channels):
+                for sel in (0, 1):
+                    await bench.write_window(window_chan, sel, *random_window(rng, bench.nreg))
+            await bench.check_windows()
+        cand_chan = rng.randrange(bench.channels)
+        if rng.random() < 0.6:
+            candidate = laid_out_command(rng, bench.nreg)
+        else:
+            candidate = random_command(rng, bench.nreg)
+        active = random_active(rng, bench, candidate, cand_chan)
+        active.pop(cand_chan, None)
+        if rng.random() < 0.3:
+            active = {}
+        reserved = random_reserved(rng, bench, candidate, cand_chan, active)
+        query = None
+        used = [r for ranges in list(active.values()) + list(reserved.values())
+                for r in ranges.values() if r is not None]
+        if used and rng.random() < 0.6:
+            target = rng.choice(used)
+            query = max(0, min(REG_SPACE - 1, rng.choice([target[0], target[1], target[0] - 1,
+                                                          target[1] + 1])))
+        await bench.evaluate(candidate, cand_chan, active, ecc_err=rng.random() < 0.02,
+                             query=query, reserved=reserved, label=f"random reserved case {index}")
+    dut._log.info(f"random reservation verdicts: {bench.stats}")
+    minimum = {"start/0": 150, "wait/0": 500, "wait on a reservation only": 200,
+               "query in a reserved range only": 200, "query/1": 300}
+    for key, least in minimum.items():
+        assert bench.stats.get(key, 0) >= least, (
+            f"random cases produced {key} only {bench.stats.get(key, 0)} times (want {least}): "
+            f"{bench.stats}")

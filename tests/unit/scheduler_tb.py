@@ -1,8 +1,10 @@
 """cocotb tests of iv_scheduler beside the real iv_group_checker, with
 behavioural FIFOs, sequencer, datapath and write queue. Every verdict is
-compared with the model's check() on the FIFO head and the active commands;
-starts and slices are checked for round-robin fairness; status, events and
-FIFO pops against the bench's channel model."""
+compared with the model's check() on the FIFO head, the active commands and
+the reservations older than the candidate's (a head answered WAIT keeps its
+ranges reserved, aged from its first WAIT); starts and slices are checked for
+round-robin fairness; status, events and FIFO pops against the bench's
+channel model."""
 import random
 import sys
 from collections import deque
@@ -86,6 +88,8 @@ class Command:
         self.nsteps = self.info["nsteps"]
         self.dot = self.info["exe"] == EXE[model.OP_DOT]
         self.dead = False             # the poisoned step went through the datapath
+        self.start_cycle = None       # cycle of its START verdict
+        self.retired_cycle = None
 
     def __repr__(self):
         return f"cmd#{self.serial}({model.decode(self.word)})"
@@ -111,6 +115,7 @@ class ChannelModel:
         self.last_report = None  # cycle of its last report that left steps to go
         self.others_given = 0
         self.retired = []        # commands in retirement order
+        self.reserved_since = None  # cycle of the head's first WAIT verdict
 
     def state(self):
         if self.halted:
@@ -268,6 +273,9 @@ class SchedBench:
             "sched_seq_abort_o", "sched_dp_info_flat_o", "sched_fe_status_flat_o",
             "sched_fe_done_o", "sched_fe_error_o", "sched_fe_flag_o", "sched_tmr_mismatch_o",
             "chk_tmr_mismatch_o")}
+        # The scheduler's reservation output to the checker (a port of the
+        # unit; the wrapper keeps it internal).
+        out["sched_chk_reserved_o"] = int(dut.u_dut.sched_chk_reserved_o.value)
         return out
 
     # ------------------------------------------------------------------------
@@ -312,6 +320,15 @@ class SchedBench:
         return {index: model.ranges(ch.active.word, self.nreg)
                 for index, ch in enumerate(self.chan)
                 if ch.active is not None and index != exclude}
+
+    def older_reservations(self, chan):
+        """Reservations of other channels older than chan's (all of them when
+        chan holds none yet), as {channel: ranges of its waiting head}."""
+        own = self.chan[chan].reserved_since
+        return {index: model.ranges(ch.fifo[0].word, self.nreg)
+                for index, ch in enumerate(self.chan)
+                if index != chan and ch.reserved_since is not None
+                and (own is None or ch.reserved_since < own)}
 
     def edge(self, out):
         where = f"cycle {self.cycle}"
@@ -381,8 +398,18 @@ class SchedBench:
             f"{where}: not a waiting channel (state {STATE_NAMES[ch.state()]})")
         head = ch.fifo[0]
         got = (VERDICT.get(out["chk_sched_verdict_o"], "invalid"), out["chk_sched_err_o"])
+        reserved = self.older_reservations(chan)
+        # The scheduler hands the checker exactly the older reservations.
+        want_mask = sum(1 << index for index in reserved)
+        assert out["sched_chk_reserved_o"] == want_mask, (
+            f"{where}: reserved mask 0x{out['sched_chk_reserved_o']:x}, expected 0x{want_mask:x} "
+            f"(reservation cycles {[c.reserved_since for c in self.chan]})")
         want = model.check(head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
-                           self.active_ranges(chan), self.nreg, head.ecc)
+                           self.active_ranges(chan), self.nreg, head.ecc, reserved=reserved)
+        if reserved and want == ("wait", 0) and model.check(
+                head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
+                self.active_ranges(chan), self.nreg, head.ecc) != ("wait", 0):
+            self.count("wait on a reservation only")
         if got != want:
             # The candidate is one cycle old: a conflicting command that
             # retired in the last cycles may still hold it back.
@@ -392,13 +419,19 @@ class SchedBench:
             active_then = dict(self.active_ranges(chan))
             active_then.update(recent)
             late = model.check(head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
-                               active_then, self.nreg, head.ecc)
+                               active_then, self.nreg, head.ecc, reserved=reserved)
             assert got == ("wait", 0) and late == ("wait", 0), (
                 f"{where}: verdict {got}, model {want} for head {head} against active "
-                f"{self.active_ranges(chan)}")
+                f"{self.active_ranges(chan)} and older reservations {reserved}")
             self.count("wait on a just-retired command")
         self.count(f"verdict/{got[0]}/{got[1]}")
+        if got[0] == "wait":
+            if ch.reserved_since is None:
+                ch.reserved_since = self.cycle
+        else:
+            ch.reserved_since = None
         if got[0] == "start":
+            head.start_cycle = self.cycle
             c = model.decode(head.word)
             if any(other.state() == CH_WAITING and other.fifo and index != chan
                    for index, other in enumerate(self.chan)):
@@ -590,6 +623,13 @@ class SchedBench:
     def busy(self):
         return (any(ch.program or ch.fifo or ch.active is not None for ch in self.chan)
                 or self.halt_release or self.fe_pulses or self.pipeline or self.wq or self.wq_events or self.reports or self.expect)
+
+    async def step_until(self, predicate, limit, what):
+        for _ in range(limit):
+            if predicate():
+                return
+            await self.step()
+        raise AssertionError(f"cycle {self.cycle}: {what} not seen within {limit} cycles")
 
     async def run(self, limit=60000):
         for _ in range(limit):
@@ -820,4 +860,118 @@ async def slices_round_robin(dut):
     # Most slices switch channels; the last commands may run alone.
     least = 3 * bench.channels * (nregs // bench.slice) // 2
     assert bench.stats["context"] >= least, f"few slices (want {least}): {bench.stats}"
+    dut._log.info(f"stats {bench.stats}")
+
+
+def add_cmd(nreg, vd, vs1, vs2, nregs, sf=0, tag=0):
+    """An int8 ADD over `nregs` whole registers (sf: vs2 unused)."""
+    return model.encode(opcode=model.OP_ADD, ew16=0, sf=sf, vd_head=vd, vs1_head=vs1,
+                        vs2_head=vs2, tag=tag, count=8 * nregs, scalar=0x11)
+
+
+def noise_programs(bench, rng, channels, low, count):
+    """Independent short commands on `channels`, each in its own slice of
+    [low, NREG), so they share no register with the scenario."""
+    span = (bench.nreg - low) // max(1, len(channels))
+    for number, chan in enumerate(channels):
+        base = low + number * span
+        for _ in range(count):
+            bench.chan[chan].program.append(Command(command(rng, base, span, nregs=2)))
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def reservation_stops_overtaking(dut):
+    """Channel A's head waits on channel B's running writer; B then queues
+    more writers to the same registers. A holds the older reservation, so it
+    starts right after B's first writer retires and before B's second writer
+    starts; B's later writers follow in order. Repeated for channel pairs in
+    both round-robin orders."""
+    rng = random.Random(8)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.issue_rate = 0.5
+    nreg = bench.nreg
+    pairs = [(0, 1), (1, 0), (2, 3), (3, 2), (0, bench.channels - 1), (bench.channels - 1, 0)]
+    for round_number, (chan_a, chan_b) in enumerate(pairs):
+        # B writes R = 0..31 from 100..171; A reads R's first half into 200..215.
+        writers = [Command(add_cmd(nreg, 0, 100, 140, 32, tag=(0x10 * round_number + number) & 0xFF))
+                   for number in range(4)]
+        reader = Command(add_cmd(nreg, 200, 0, 0, 16, sf=1, tag=0xA0 + round_number))
+        noise = [chan for chan in range(bench.channels) if chan not in (chan_a, chan_b)]
+        noise_programs(bench, rng, noise, 216, 3)
+        bench.chan[chan_b].program.append(writers[0])
+        await bench.step_until(lambda: writers[0].start_cycle is not None, 500,
+                               "B's first writer start")
+        await bench.step_until(lambda: rng.random() < 0.1, 100, "a random delay")
+        bench.chan[chan_a].program.append(reader)
+        await bench.step_until(lambda: bench.chan[chan_a].reserved_since is not None, 500,
+                               "A's first WAIT")
+        assert writers[0].retired_cycle is None, "test needs B's first writer still running"
+        for writer in writers[1:]:
+            bench.chan[chan_b].program.append(writer)
+        await bench.run()
+        where = f"round {round_number} (A = channel {chan_a}, B = channel {chan_b})"
+        first_retired = writers[0].retired_cycle
+        assert reader.start_cycle is not None and writers[1].start_cycle is not None
+        assert reader.start_cycle > first_retired, (
+            f"{where}: A started at {reader.start_cycle}, before B's first writer retired at "
+            f"{first_retired}")
+        assert reader.start_cycle < writers[1].start_cycle, (
+            f"{where}: B's second writer started at {writers[1].start_cycle}, overtaking A's "
+            f"older reservation (A started at {reader.start_cycle})")
+        bound = first_retired + bench.channels + 4
+        assert reader.start_cycle <= bound, (
+            f"{where}: A started {reader.start_cycle - first_retired} cycles after the "
+            f"retirement it waited for (round robin allows {bench.channels + 4})")
+        assert writers[1].start_cycle > reader.retired_cycle, f"{where}: B's second writer ran beside A"
+        order = [cmd.serial for cmd in bench.chan[chan_b].retired[-4:]]
+        assert order == [w.serial for w in writers], f"{where}: B retired out of order: {order}"
+        dut._log.info(f"{where}: A started {reader.start_cycle - first_retired} cycles after B's "
+                      f"first writer retired")
+    dut._log.info(f"stats {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def waiting_commands_start_by_age(dut):
+    """Three channels queue mutually conflicting commands behind one running
+    writer, in every arrival order: they start in the order they first
+    waited, whatever the round-robin position, each after the one before it
+    retires. In odd rounds only the first waiter reads the writer's
+    destination: the later ones conflict with no running command, only with
+    the older reservations, and must wait all the same."""
+    rng = random.Random(9)
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.issue_rate = 0.6
+    nreg = bench.nreg
+    writer_chan = bench.channels - 1
+    waiters = [0, 1, 2]
+    orders = [[0, 1, 2], [2, 0, 1], [1, 2, 0], [0, 2, 1], [2, 1, 0], [1, 0, 2]]
+    for round_number, arrival in enumerate(orders):
+        # The writer fills R = 0..31; every waiter reads R and writes 200..207.
+        writer = Command(add_cmd(nreg, 0, 100, 140, 32, tag=0xF0 + round_number))
+        bench.chan[writer_chan].program.append(writer)
+        await bench.step_until(lambda: writer.start_cycle is not None, 500, "writer start")
+        queued = {}
+        for position, chan in enumerate(arrival):
+            source = 8 * chan if position == 0 or round_number % 2 == 0 else 232 + 8 * chan
+            cmd = Command(add_cmd(nreg, 200, source, 0, 8, sf=1, tag=0x10 * round_number + chan))
+            queued[chan] = cmd
+            bench.chan[chan].program.append(cmd)
+            await bench.step_until(lambda: bench.chan[chan].reserved_since is not None, 500,
+                                   f"channel {chan}'s first WAIT")
+        assert writer.retired_cycle is None, "test needs the writer still running"
+        ages = [bench.chan[chan].reserved_since for chan in arrival]
+        assert ages == sorted(ages), f"reservation cycles {ages} out of arrival order"
+        await bench.run()
+        starts = sorted(waiters, key=lambda chan: queued[chan].start_cycle)
+        assert starts == arrival, (
+            f"arrival order {arrival}, start order {starts} (start cycles "
+            f"{ {chan: queued[chan].start_cycle for chan in waiters} })")
+        assert queued[arrival[0]].start_cycle > writer.retired_cycle
+        for earlier, later in zip(arrival, arrival[1:]):
+            assert queued[later].start_cycle > queued[earlier].retired_cycle, (
+                f"channel {later} started before channel {earlier} retired")
+    assert bench.stats.get("wait on a reservation only", 0) >= len(orders), (
+        f"later waiters never held back by a reservation alone: {bench.stats}")
     dut._log.info(f"stats {bench.stats}")

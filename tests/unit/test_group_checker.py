@@ -1,5 +1,6 @@
 """Unit test of iv_group_checker: start verdicts against the reference model
-over random and edge candidates, windows, locks and the pool-window query."""
+over random and edge candidates, windows, locks, older reservations and the
+pool-window query."""
 import sys
 from pathlib import Path
 
@@ -42,4 +43,4 @@ def test_group_checker(channels, nreg):
         parameters={"CHANNELS": channels, "NREG": nreg},
         seed=300 + channels + nreg,
     )
-    assert cocotb_tests_run(f"unit_group_checker_c{channels}_n{nreg}") == 3
+    assert cocotb_tests_run(f"unit_group_checker_c{channels}_n{nreg}") == 4

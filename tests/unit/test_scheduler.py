@@ -44,4 +44,4 @@ def test_scheduler(channels, nreg, slice_steps):
         parameters={"CHANNELS": channels, "NREG": nreg, "SLICE": slice_steps},
         seed=700 + channels + slice_steps,
     )
-    assert cocotb_tests_run(f"unit_scheduler_c{channels}_n{nreg}_s{slice_steps}") == 7
+    assert cocotb_tests_run(f"unit_scheduler_c{channels}_n{nreg}_s{slice_steps}") == 9
