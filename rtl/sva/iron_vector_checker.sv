@@ -6,22 +6,26 @@ module iron_vector_checker
 #(
     parameter int unsigned CHANNELS = 8
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       rst_sync_n,
-    input logic        [  NumSrc-1:0] arb_src_grant,
-    input logic                       bus_arb_valid,
-    input logic                       scrub_due,
-    input logic                       init_done,
-    input logic                       grant_valid,
-    input logic        [RegAddrW-1:0] grant_addr,
-    input logic        [   ChanW-1:0] grant_chan,
-    input logic                       seq_obs_valid,
-    input logic        [   ChanW-1:0] seq_obs_chan,
-    input logic                       wq_sched_write_valid,
-    input logic        [   ChanW-1:0] wq_sched_write_chan,
-    input logic        [CHANNELS-1:0] sched_chk_active,
-    input cmd_ranges_t                sched_chk_ranges    [CHANNELS]
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        rst_sync_n,
+    input logic         [  NumSrc-1:0] arb_src_grant,
+    input logic                        bus_arb_valid,
+    input logic                        scrub_due,
+    input logic                        init_done,
+    input logic                        grant_valid,
+    input logic         [RegAddrW-1:0] grant_addr,
+    input logic         [   ChanW-1:0] grant_chan,
+    input logic                        seq_obs_valid,
+    input logic         [   ChanW-1:0] seq_obs_chan,
+    input logic                        wq_sched_write_valid,
+    input logic         [   ChanW-1:0] wq_sched_write_chan,
+    input logic         [CHANNELS-1:0] sched_chk_active,
+    input cmd_ranges_t                 sched_chk_ranges     [CHANNELS],
+    input logic         [CHANNELS-1:0] fifo_sched_head_valid,
+    input chan_status_t                sched_fe_status      [CHANNELS],
+    input logic                        sched_chk_valid,
+    input logic         [   ChanW-1:0] sched_chk_chan
 );
 
   localparam int unsigned ScrubBound = 8;
@@ -96,6 +100,44 @@ module iron_vector_checker
   a_wq_write_not_in_other_channel :
   assert property (@(posedge clk_i) disable iff (reset_active) !wq_write_foreign);
 
+  // Start decision within StartBound cycles of a command reaching its FIFO
+  // head, when no other channel competes for the start check and no command
+  // runs that it could conflict with.
+  localparam int unsigned StartBound = 3;
+
+  logic [CHANNELS-1:0] start_pending;
+  logic [CHANNELS-1:0] start_alone;
+  logic [         3:0] start_wait_q  [CHANNELS];
+
+  always_comb begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      start_pending[chan] = init_done && fifo_sched_head_valid[chan] &&
+          ((sched_fe_status[chan].state == CH_IDLE) || (sched_fe_status[chan].state == CH_WAITING));
+    end
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      start_alone[chan] = start_pending[chan] && ((start_pending & ~(CHANNELS'(1) << chan)) == '0) &&
+          (sched_chk_active == '0);
+    end
+  end
+
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_start_bound
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        start_wait_q[chan] <= '0;
+      end else if (start_alone[chan] &&
+                   !(sched_chk_valid && (32'(sched_chk_chan) == chan)) &&
+                   (start_wait_q[chan] != '1)) begin
+        start_wait_q[chan] <= start_wait_q[chan] + 4'd1;
+      end else if (!start_alone[chan] || (sched_chk_valid && (32'(sched_chk_chan) == chan))) begin
+        start_wait_q[chan] <= '0;
+      end
+    end
+
+    a_start_decision_bound :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        start_wait_q[chan] <= 4'(StartBound));
+  end
+
   // Consecutive cycles a requester has waited; a request may be withdrawn
   // (a bus access abandoned by CYC), which restarts the count.
   logic [7:0] scrub_wait_q;
@@ -155,20 +197,24 @@ endmodule
 bind iron_vector iron_vector_checker #(
     .CHANNELS(CHANNELS)
 ) u_iron_vector_checker (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .rst_sync_n          (rst_sync_n),
-    .arb_src_grant       (arb_src_grant),
-    .bus_arb_valid       (src_arb_valid[SRC_BUS]),
-    .scrub_due           (scrub_due),
-    .init_done           (init_done),
-    .grant_valid         (arb_pool_grant.valid),
-    .grant_addr          (arb_pool_grant.addr),
-    .grant_chan          (arb_pool_grant.tag.chan),
-    .seq_obs_valid       (seq_obs_valid),
-    .seq_obs_chan        (seq_obs_chan),
-    .wq_sched_write_valid(wq_sched_write_valid),
-    .wq_sched_write_chan (wq_sched_write_chan),
-    .sched_chk_active    (sched_chk_active),
-    .sched_chk_ranges    (sched_chk_ranges)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .rst_sync_n           (rst_sync_n),
+    .arb_src_grant        (arb_src_grant),
+    .bus_arb_valid        (src_arb_valid[SRC_BUS]),
+    .scrub_due            (scrub_due),
+    .init_done            (init_done),
+    .grant_valid          (arb_pool_grant.valid),
+    .grant_addr           (arb_pool_grant.addr),
+    .grant_chan           (arb_pool_grant.tag.chan),
+    .seq_obs_valid        (seq_obs_valid),
+    .seq_obs_chan         (seq_obs_chan),
+    .wq_sched_write_valid (wq_sched_write_valid),
+    .wq_sched_write_chan  (wq_sched_write_chan),
+    .sched_chk_active     (sched_chk_active),
+    .sched_chk_ranges     (sched_chk_ranges),
+    .fifo_sched_head_valid(fifo_sched_head_valid),
+    .sched_fe_status      (sched_fe_status),
+    .sched_chk_valid      (sched_chk_valid),
+    .sched_chk_chan       (sched_chk_chan)
 );

@@ -69,12 +69,16 @@ acknowledge to the DONE interrupt.
 
 | target (requirements) | limit | measured |
 |---|---|---|
-| element-wise command, R = 256 destination registers | 3R+24 = 792 | 789 |
+| element-wise command, R = 256 destination registers | 3R+24 = 792 | 790 |
 | element-wise command, R = 64 | 216 | 203 |
 | dot product, R = 256 source registers | 2R+24 = 536 | 531 |
 | dot product, R = 64 | 152 | 141 |
 | longest wait between a channel's slices, eight channels saturated | 400 | 342 |
 | scrub sweep of all 512 words | 40,000 | 32,768 |
+
+A bound checker asserts in every top-level test that a command reaching its
+FIFO head alone, with nothing running, gets its start decision within 3
+cycles (the scheduler's target); the design takes 1.
 
 Timing closure at 75 MHz (slow corner) has not been shown; see the known
 issues.
@@ -100,7 +104,7 @@ issues.
   gate-level reset check from unknown state have not been run.
 - Coverage, formal proofs and mutation testing (the requirements' second CI
   tier) are not built yet.
-- The element-wise latency has 3 cycles of margin at R = 256 (789 of 792);
+- The element-wise latency has 2 cycles of margin at R = 256 (790 of 792);
   fix write-backs caused by upsets during a command take port slots too and
   can use that margin up.
 - A correctable error in a command FIFO entry is corrected in the head on
