@@ -230,7 +230,9 @@ uncorrectable read in a command operand            no write of that command from
                                                    written; UNCORRECTABLE; ERROR IRQ; channel halts
 gather index >= source length                      element written as zero; flag GATHER_OOR
 scatter index >= destination length                element skipped; flag SCATTER_OOR
-correctable error, any read                        corrected, written back by the fix queue, counted
+correctable error, any pool read                   corrected, written back by the fix queue, counted
+correctable error in a FIFO head                   corrected, written back into its FIFO slot in the
+                                                   next cycle (unless popped or flushed); not counted
 TMR disagreement                                   voted away, repaired next cycle, counted
 Wishbone: SEL not all ones, unmapped or            ERR_O, no side effect
 misaligned address, write to a read-only

@@ -1,6 +1,7 @@
 // Per-channel command FIFO: FIFO_DEPTH 128-bit commands held as two Hsiao
 // codewords each in plain flops, pointers and level in TMR registers. The
-// head is decoded (corrected) combinationally for the scheduler.
+// head is decoded (corrected) combinationally for the scheduler and a
+// corrected head is written back into its slot.
 module iv_cmd_fifo
   import iv_pkg::*;
 #(
@@ -140,13 +141,33 @@ module iv_cmd_fifo
       .codeword_o(push_hi_codeword)
   );
 
+  // A corrected head is written back into its slot, so a second upset in the
+  // same half cannot turn it into an uncorrectable entry while it waits (a
+  // halted channel may hold its queue for a long time). A push never targets
+  // the head slot of a non-empty FIFO, and a popped or flushed head needs no
+  // repair.
+  logic head_fix_we;
+  logic [CodeW-1:0] head_lo_fixed;
+  logic [CodeW-1:0] head_hi_fixed;
+  logic head_lo_corrected;
+  logic head_hi_corrected;
+
+  assign head_fix_we = !fifo_empty && (head_lo_corrected || head_hi_corrected) && !pop_accept &&
+      !sched_fifo_flush_i;
+
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : gen_payload
+    logic head_fix_entry;
+
     assign payload_we[entry] = push_accept && (fifo_wr_ptr_q == PtrW'(entry));
+    assign head_fix_entry = head_fix_we && (fifo_rd_ptr_q == PtrW'(entry));
 
     always_ff @(posedge clk_i) begin
       if (payload_we[entry]) begin
         payload_lo_q[entry] <= push_lo_codeword;
         payload_hi_q[entry] <= push_hi_codeword;
+      end else if (head_fix_entry) begin
+        payload_lo_q[entry] <= head_lo_fixed;
+        payload_hi_q[entry] <= head_hi_fixed;
       end
     end
   end
@@ -161,15 +182,9 @@ module iv_cmd_fifo
   logic head_lo_uncorrectable;
   logic head_hi_uncorrectable;
 
-  // The decoders' corrected codewords, syndromes and corrected flags have no
-  // consumer: a corrected head is used as is, and the payload flop is
-  // rewritten by the next push into that slot.
-  logic [CodeW-1:0] head_lo_codeword_unused;
-  logic [CodeW-1:0] head_hi_codeword_unused;
+  // The syndromes have no consumer here: the FIFO does not log its errors.
   logic [CheckW-1:0] head_lo_syndrome_unused;
   logic [CheckW-1:0] head_hi_syndrome_unused;
-  logic head_lo_corrected_unused;
-  logic head_hi_corrected_unused;
 
   assign head_lo_codeword = payload_lo_q[fifo_rd_ptr_q];
   assign head_hi_codeword = payload_hi_q[fifo_rd_ptr_q];
@@ -177,18 +192,18 @@ module iv_cmd_fifo
   iv_secded_dec u_head_lo_dec (
       .codeword_i     (head_lo_codeword),
       .data_o         (head_lo_data),
-      .codeword_o     (head_lo_codeword_unused),
+      .codeword_o     (head_lo_fixed),
       .syndrome_o     (head_lo_syndrome_unused),
-      .corrected_o    (head_lo_corrected_unused),
+      .corrected_o    (head_lo_corrected),
       .uncorrectable_o(head_lo_uncorrectable)
   );
 
   iv_secded_dec u_head_hi_dec (
       .codeword_i     (head_hi_codeword),
       .data_o         (head_hi_data),
-      .codeword_o     (head_hi_codeword_unused),
+      .codeword_o     (head_hi_fixed),
       .syndrome_o     (head_hi_syndrome_unused),
-      .corrected_o    (head_hi_corrected_unused),
+      .corrected_o    (head_hi_corrected),
       .uncorrectable_o(head_hi_uncorrectable)
   );
 

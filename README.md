@@ -78,7 +78,7 @@ acknowledge to the DONE interrupt.
 
 A bound checker asserts in every top-level test that a command reaching its
 FIFO head alone, with nothing running, gets its start decision within 3
-cycles (the scheduler's target); the design takes 1.
+cycles (the scheduler's target).
 
 Timing closure at 75 MHz (slow corner) has not been shown; see the known
 issues.
@@ -107,10 +107,10 @@ issues.
 - The element-wise latency has 2 cycles of margin at R = 256 (790 of 792);
   fix write-backs caused by upsets during a command take port slots too and
   can use that margin up.
-- A correctable error in a command FIFO entry is corrected in the head on
-  every read but neither written back into the entry nor counted; a second
-  upset in the same half of a queued entry turns it into a CMD_ECC
-  rejection.
+- A correctable error in a command FIFO entry is corrected and written back
+  into its slot once the entry is at the head; entries behind the head are
+  repaired only when they reach it, and FIFO corrections are not counted in
+  the global page.
 - Bound checkers without a reset-seen guard (the TMR register's, for
   example) can fire on random initial state if a testbench clocks the design
   before it drives reset; every testbench here drives reset first.
