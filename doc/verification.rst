@@ -40,11 +40,13 @@ pool                read latency, correction and detection of flipped macro bits
                     stale flag, zeroize
 TMR                 a flipped copy voted away and repaired, mismatch pulse, no change
                     without enable
-command FIFO        level, full, empty, flush against a Python queue; payload ECC
+command FIFO        level, full, empty, flush against a Python queue; payload ECC;
+                    write-back of a corrected head
 group checker       every rule against the model, random and edge ranges, windows,
                     locks, the pool window query
 scheduler           start and slice round-robin fairness, halting, RESUME, FLUSH,
-                    abort, retirement events, in-order commands
+                    abort, retirement events, in-order commands; reservations: a
+                    waiting command is not overtaken, waiters start by age
 access sequencer    read streams of every operation kind, slices, preload switch,
                     credits, abort
 lane datapath       every operation on both widths against the model with extreme
@@ -67,14 +69,20 @@ Top-level tests
 * Bad input: every rejection code, every Wishbone ERR case, halting, RESUME,
   FLUSH; gather and scatter rejected as ILLEGAL while their unit is not built.
 * Corner cases: preemption while another channel reads the destination (the
-  reader waits on the hazard); a double-bit upset in a dot operand; reset with
-  eight commands in flight.
+  reader waits on the hazard); a waiting reader not overtaken by the writer
+  channel's later commands; a double-bit upset in a dot operand; reset with
+  eight commands in flight; bus requests during and right after reset.
 * Targets, measured and asserted: element-wise 3R+24 and dot 2R+24 from push
   acknowledge to DONE IRQ; 400 cycles between slices with eight channels
   saturated; scrub sweep below 40,000 cycles.
 
 Cover points
 ============
+
+Assertions at the top (``iron_vector_checker``) hold in every top-level test:
+one grant a cycle, the scrub and bus bounds, zeroize first, every command read
+inside its channel's ranges, every result write inside its own vd and outside
+every other active command's ranges, and the start decision within 3 cycles.
 
 Named cover properties in the bound checkers; the coverage target (a later
 ``make coverage``) will read them from Verilator's coverage data.
