@@ -549,7 +549,7 @@ class Bench:
         await self.wait_until(lambda: self.init_done == 1, 4 * self.cfg.nreg + 50, "init_done")
         await self.cycles(3)
 
-    # -- test helpers ---------------------------------------------------------------
+    # -- test utilities ---------------------------------------------------------------
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.clk_i)
