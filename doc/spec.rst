@@ -244,6 +244,8 @@ pool window read of an uncorrectable word          ERR_O, counted and logged
 
 A halted channel keeps its queued commands and starts none until software
 writes RESUME (start the next) or FLUSH (drop the queue, go idle) in CONTROL.
+A push accepted in the cycle of a flush is kept as the only entry: it was
+issued after the flush request.
 
 7. Address map
 ==============

@@ -1,6 +1,7 @@
 """cocotb tests of iv_cmd_fifo: full, empty, level and head against a Python
 queue under random push, pop and flush; ignored push when full and pop when
-empty; single-bit upsets in stored payload corrected, double-bit detected."""
+empty; single-bit upsets in stored payload corrected, double-bit detected;
+a corrected head written back into its slot, except when popped or flushed."""
 import random
 from collections import deque
 
@@ -8,6 +9,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+from model import hsiao
 
 CLOCK_NS = 10
 MAX_CYCLES = 40000
@@ -60,8 +63,12 @@ class FifoBench:
 
     async def check(self):
         """Compare every output with the model (call at a falling edge)."""
-        dut = self.dut
         await ReadOnly()
+        self.compare()
+
+    def compare(self):
+        """Compare every output with the model (in a read-only phase)."""
+        dut = self.dut
         level = len(self.queue)
         got_level = int(dut.fifo_fe_level_o.value)
         assert got_level == level, f"level {got_level}, expected {level}"
@@ -92,6 +99,13 @@ class FifoBench:
         dut.sched_fifo_pop_i.value = int(pop)
         dut.sched_fifo_flush_i.value = int(flush)
         await RisingEdge(dut.clk_i)
+        self.clock_model(push, pop, flush)
+        await FallingEdge(dut.clk_i)
+        self.idle()
+        await self.check()
+
+    def clock_model(self, push, pop, flush):
+        """Update the model for one clock edge with these requests."""
         if flush:
             self.corrupt.clear()
             self.flipped.clear()
@@ -104,9 +118,36 @@ class FifoBench:
                 self.flipped.discard(popped)
             if push is not None and not full_before:
                 self.queue.append(push)
+
+    async def writable(self):
+        """From a read-only phase after a falling edge to a point still in the
+        clock's low phase where upsets and requests can be applied."""
+        await Timer(1, unit="ns")
+
+    async def step(self, push=None, pop=False, flush=False, upsets=()):
+        """One clock with no idle clock before it. Call in the low phase of the
+        clock outside a read-only phase (after writable() or step()): apply the
+        upsets (slot, half, bit positions) and requests, check the outputs
+        before the edge, clock, update the model and check again after the
+        falling edge; returns in the low phase, ready for the next step."""
+        dut = self.dut
+        for slot, half, bit_positions in upsets:
+            self.flip(slot, half, bit_positions)
+        self.idle()
+        if push is not None:
+            dut.fe_fifo_push_i.value = 1
+            dut.fe_fifo_cmd_i.value = push
+        dut.sched_fifo_pop_i.value = int(pop)
+        dut.sched_fifo_flush_i.value = int(flush)
+        await ReadOnly()
+        self.compare()
+        await RisingEdge(dut.clk_i)
+        self.clock_model(push, pop, flush)
         await FallingEdge(dut.clk_i)
         self.idle()
-        await self.check()
+        await ReadOnly()
+        self.compare()
+        await self.writable()
 
     def slot_of(self, position):
         """Storage slot holding queue entry `position`, found by its contents."""
@@ -122,6 +163,24 @@ class FifoBench:
             + " ".join(f"{int(self.dut.payload_lo_q[slot].value):#x}" for slot in range(self.depth)))
         return slots[0]
 
+    def stored(self, slot, half):
+        """72-bit codeword held in one half of a storage slot."""
+        return int(getattr(self.dut, STORAGE[half])[slot].value)
+
+    def assert_storage_clean(self, skip=()):
+        """Every queued entry's slot holds the Hsiao encoding of its halves
+        (entries in `skip` are left out)."""
+        for position, entry in enumerate(self.queue):
+            if entry in skip:
+                continue
+            slot = self.slot_of(position)
+            for half in ("lo", "hi"):
+                got = self.stored(slot, half)
+                want = clean_codeword(entry, half)
+                assert got == want, (
+                    f"entry {position} (slot {slot}) {half} half stores {got:#020x}, "
+                    f"expected the encoding {want:#020x} (bits {got ^ want:#x} differ)")
+
     def flip(self, slot, half, bit_positions):
         handle = getattr(self.dut, STORAGE[half])[slot]
         word = int(handle.value)
@@ -132,6 +191,28 @@ class FifoBench:
 
 def random_command(rng):
     return rng.getrandbits(CMD_BITS)
+
+
+def half_data(entry, half):
+    """Command bits 63:0 (lo) or 127:64 (hi) of an entry."""
+    shift = HALF_BITS if half == "hi" else 0
+    return (entry >> shift) & ((1 << HALF_BITS) - 1)
+
+
+def clean_codeword(entry, half):
+    """Hsiao codeword that one half of an entry is stored as, from the model."""
+    return hsiao.encode(half_data(entry, half))
+
+
+def other_half(half):
+    return "hi" if half == "lo" else "lo"
+
+
+def bit_mask(bit_positions):
+    mask = 0
+    for position in bit_positions:
+        mask |= 1 << position
+    return mask
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
@@ -224,3 +305,236 @@ async def double_bit_flip_detected(dut):
         while bench.queue:
             await bench.cycle(pop=True)
         assert not bench.corrupt, "a corrupted entry was never seen at the head"
+
+
+def maybe_push(bench, rng, rate=0.5):
+    """A random command if the FIFO has room and the dice say so."""
+    if len(bench.queue) < bench.depth and rng.random() < rate:
+        return random_command(rng)
+    return None
+
+
+async def fill_to(bench, rng, level):
+    """Push fresh commands (one idle clock between requests) up to `level`,
+    then return in the low phase of the clock, ready for step()."""
+    while len(bench.queue) < level:
+        await bench.cycle(push=random_command(rng))
+    await bench.writable()
+
+
+async def drain_some(bench, rng, pops):
+    """Pop up to `pops` entries back to back, with random pushes."""
+    for _ in range(pops):
+        if not bench.queue:
+            break
+        await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def head_single_upset_written_back(dut):
+    """A single-bit upset in the head is written back corrected in the next
+    cycle: the slot holds the Hsiao encoding again, so a second upset in the
+    same half one or more cycles later is still corrected, not a double error."""
+    bench = FifoBench(dut)
+    await bench.start()
+    await bench.writable()
+    rng = random.Random(50 + bench.depth)
+    seen = {"push_in_repair": 0, "late_second": 0, "check_bit": 0}
+    for round_index in range(160):
+        level = bench.depth if rng.random() < 0.4 else rng.randrange(1, bench.depth + 1)
+        await fill_to(bench, rng, level)
+        bench.assert_storage_clean()
+        half = ("lo", "hi")[round_index % 2]
+        slot = bench.slot_of(0)
+        head = bench.queue[0]
+        clean = clean_codeword(head, half)
+        first, second = rng.sample(range(CODE_BITS), 2)
+        seen["check_bit"] += first >= hsiao.DATA_BITS
+        # The upset cycle: the head decodes correctly at once; a push into
+        # another slot in the same cycle must not stop the write-back.
+        push = maybe_push(bench, rng, 0.8)
+        seen["push_in_repair"] += push is not None
+        await bench.step(push=push, upsets=[(slot, half, [first])])
+        got = bench.stored(slot, half)
+        assert got == clean, (
+            f"{half} half of the head (slot {slot}) holds {got:#020x} one cycle after a "
+            f"single-bit upset of bit {first}, expected the corrected encoding {clean:#020x}")
+        bench.assert_storage_clean()
+        # One or more further cycles, with random pushes, before the second upset.
+        extra = rng.randrange(0, 4)
+        seen["late_second"] += extra > 0
+        for _ in range(extra):
+            await bench.step(push=maybe_push(bench, rng))
+            bench.assert_storage_clean()
+        # Were the first upset still stored, this would be a double error
+        # (head_ecc_err raised) and the head would not decode; step() checks both.
+        await bench.step(upsets=[(slot, half, [second])])
+        got = bench.stored(slot, half)
+        assert got == clean, (
+            f"{half} half of the head (slot {slot}) holds {got:#020x} one cycle after a "
+            f"second single-bit upset of bit {second}, expected {clean:#020x}")
+        bench.assert_storage_clean()
+        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
+    assert seen["push_in_repair"] > 20, f"too few pushes in a repair cycle: {seen}"
+    assert seen["late_second"] > 20, f"too few second upsets after a wait: {seen}"
+    assert seen["check_bit"] > 5, f"too few first upsets in check bits: {seen}"
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def behind_head_upset_repaired_at_head(dut):
+    """A single-bit upset in an entry behind the head stays in its slot while
+    the entry waits, and is written back in the cycle after it reaches the head."""
+    bench = FifoBench(dut)
+    await bench.start()
+    await bench.writable()
+    rng = random.Random(60 + bench.depth)
+    repaired = 0
+    for _ in range(120):
+        level = bench.depth if rng.random() < 0.5 else rng.randrange(2, bench.depth + 1)
+        await fill_to(bench, rng, level)
+        position = rng.randrange(1, len(bench.queue))
+        victim = bench.queue[position]
+        slot = bench.slot_of(position)
+        halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
+        upsets = {half: [rng.randrange(CODE_BITS)] for half in halves}
+        flipped = {half: clean_codeword(victim, half) ^ bit_mask(bits)
+                   for half, bits in upsets.items()}
+
+        def assert_victim_unrepaired(when):
+            for half, want in flipped.items():
+                got = bench.stored(slot, half)
+                assert got == want, (
+                    f"entry behind the head (slot {slot}, {half} half) holds {got:#020x} "
+                    f"{when}, expected its upset word {want:#020x} left alone")
+
+        await bench.step(upsets=[(slot, half, bits) for half, bits in upsets.items()])
+        assert_victim_unrepaired("one cycle after its upset")
+        for _ in range(rng.randrange(0, 3)):
+            await bench.step(push=maybe_push(bench, rng))
+            assert_victim_unrepaired("while it waits behind the head")
+        # Pop back to back until the victim is the head.
+        while bench.queue[0] != victim:
+            await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
+            if bench.queue[0] != victim:
+                assert_victim_unrepaired("while it waits behind the head")
+        assert_victim_unrepaired("in its first cycle as the head")
+        bench.assert_storage_clean(skip={victim})
+        await bench.step(push=maybe_push(bench, rng))
+        bench.assert_storage_clean()
+        # A second upset in the same half is again a single error.
+        half = rng.choice(halves)
+        first_bit = upsets[half][0]
+        second_bit = rng.choice([bit for bit in range(CODE_BITS) if bit != first_bit])
+        await bench.step(upsets=[(slot, half, [second_bit])])
+        bench.assert_storage_clean()
+        repaired += 1
+        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
+    assert repaired == 120
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def head_upset_popped_or_flushed_not_written_back(dut):
+    """An upset head popped or flushed in its upset cycle is not written back:
+    its freed slot keeps the upset word until a push stores fresh data there,
+    and the following entries and pushes are intact."""
+    bench = FifoBench(dut)
+    await bench.start()
+    await bench.writable()
+    rng = random.Random(70 + bench.depth)
+    seen = {"pop": 0, "flush": 0, "pop_when_full": 0, "pop_and_push": 0}
+    for round_index in range(160):
+        level = bench.depth if rng.random() < 0.5 else rng.randrange(1, bench.depth + 1)
+        await fill_to(bench, rng, level)
+        bench.assert_storage_clean()
+        slot = bench.slot_of(0)
+        head = bench.queue[0]
+        halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
+        upsets = {half: [rng.randrange(CODE_BITS)] for half in halves}
+        freed = {half: clean_codeword(head, half) ^ bit_mask(upsets.get(half, []))
+                 for half in ("lo", "hi")}
+        flush = round_index % 4 == 3
+        if flush:
+            seen["flush"] += 1
+            await bench.step(flush=True,
+                             upsets=[(slot, half, bits) for half, bits in upsets.items()])
+        else:
+            seen["pop"] += 1
+            seen["pop_when_full"] += len(bench.queue) == bench.depth
+            push = maybe_push(bench, rng)
+            seen["pop_and_push"] += push is not None
+            await bench.step(push=push, pop=True,
+                             upsets=[(slot, half, bits) for half, bits in upsets.items()])
+        assert head not in bench.queue
+
+        def assert_freed_untouched(when):
+            for half, want in freed.items():
+                got = bench.stored(slot, half)
+                assert got == want, (
+                    f"slot {slot} of the {'flushed' if flush else 'popped'} head, {half} half, "
+                    f"holds {got:#020x} {when}, expected the upset word {want:#020x} "
+                    "(no write-back after a pop or flush)")
+
+        assert_freed_untouched("one cycle after the pop or flush")
+        bench.assert_storage_clean()
+        # Refill back to back (the freed slot is taken by one of these pushes
+        # when the FIFO fills); a late write-back would corrupt that entry.
+        while len(bench.queue) < bench.depth:
+            slot_free = all(bench.slot_of(position) != slot
+                            for position in range(len(bench.queue)))
+            if slot_free:
+                assert_freed_untouched("while the slot is free")
+            await bench.step(push=random_command(rng))
+            bench.assert_storage_clean()
+        # Drain back to back: every head decodes with no ECC error.
+        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
+    assert seen["pop_when_full"] > 20, f"too few pops of a full FIFO: {seen}"
+    assert seen["pop_and_push"] > 10, f"too few pops with a push: {seen}"
+    assert seen["flush"] >= 40, f"too few flushes: {seen}"
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def head_double_upset_not_written_back(dut):
+    """A double-bit upset in one half of the head stays uncorrectable: the slot
+    keeps the upset word (never rewritten into a wrong codeword) and
+    head_ecc_err stays raised for as long as the entry is the head."""
+    bench = FifoBench(dut)
+    await bench.start()
+    await bench.writable()
+    rng = random.Random(80 + bench.depth)
+    for _ in range(150):
+        level = bench.depth if rng.random() < 0.4 else rng.randrange(1, bench.depth + 1)
+        await fill_to(bench, rng, level)
+        position = rng.randrange(len(bench.queue)) if rng.random() < 0.3 else 0
+        victim = bench.queue[position]
+        slot = bench.slot_of(position)
+        half = rng.choice(["lo", "hi"])
+        bits = rng.sample(range(CODE_BITS), 2)
+        upset_word = clean_codeword(victim, half) ^ bit_mask(bits)
+        other_word = clean_codeword(victim, other_half(half))
+
+        def assert_victim_kept(when):
+            got = bench.stored(slot, half)
+            assert got == upset_word, (
+                f"slot {slot} {half} half with a double-bit upset (bits {bits}) holds "
+                f"{got:#020x} {when}, expected the upset word {upset_word:#020x} unchanged")
+            got = bench.stored(slot, other_half(half))
+            assert got == other_word, (
+                f"slot {slot} clean {other_half(half)} half holds {got:#020x} {when}, "
+                f"expected {other_word:#020x}")
+
+        bench.corrupt.add(victim)
+        await bench.step(upsets=[(slot, half, bits)])
+        assert_victim_kept("one cycle after the upset")
+        while bench.queue[0] != victim:
+            await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
+            assert_victim_kept("while it waits behind the head")
+        # Several cycles as the head: step() checks head_ecc_err each cycle.
+        for _ in range(rng.randrange(1, 5)):
+            await bench.step(push=maybe_push(bench, rng))
+            assert_victim_kept("while it is the head")
+            bench.assert_storage_clean(skip={victim})
+        await bench.step(pop=True)
+        assert victim not in bench.corrupt
+        assert_victim_kept("one cycle after its pop")
+        bench.assert_storage_clean()
+        await drain_some(bench, rng, rng.randrange(0, bench.depth + 1))

@@ -1,5 +1,7 @@
 """Unit test of iv_cmd_fifo at every supported depth: level, full and empty
-against a Python queue, ignored push and pop, SECDED correction of the payload."""
+against a Python queue, ignored push and pop, SECDED correction of the payload,
+write-back of a corrected head into its slot."""
+import os
 import sys
 from pathlib import Path
 
@@ -17,9 +19,11 @@ FAST_SECDED = ("--unroll-count", "300", "--unroll-stmts", "100000")
 def cocotb_tests_run(build_name):
     """Number of cocotb tests in the run's results: a filter that matched
     nothing must not pass as an empty success."""
-    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
-                     key=lambda path: path.stat().st_mtime)
-    assert results, f"no cocotb results in build/{build_name}"
+    # The same build root as iv_runner.run, so results of another run (or a
+    # stale one) are never counted.
+    build_dir = Path(os.environ.get("IV_BUILD_ROOT", iv_runner.ROOT / "build")) / build_name
+    results = sorted(build_dir.glob("*.result.xml"), key=lambda path: path.stat().st_mtime)
+    assert results, f"no cocotb results in {build_name}"
     return results[-1].read_text().count("<testcase ")
 
 
@@ -48,6 +52,31 @@ def test_cmd_fifo(depth):
         build_args=FAST_SECDED,
     )
     assert cocotb_tests_run(f"unit_cmd_fifo_d{depth}") == 3
+
+
+HEAD_WRITE_BACK_TESTS = [
+    "head_single_upset_written_back",
+    "behind_head_upset_repaired_at_head",
+    "head_upset_popped_or_flushed_not_written_back",
+    "head_double_upset_not_written_back",
+]
+
+
+@pytest.mark.parametrize("depth", [2, 4, 8])
+def test_cmd_fifo_head_write_back(depth):
+    # A correctable head is written back into its slot in the next cycle,
+    # unless popped or flushed; uncorrectable words are never rewritten.
+    iv_runner.run(
+        f"unit_cmd_fifo_wb_d{depth}",
+        "iv_cmd_fifo",
+        fifo_sources(),
+        "cmd_fifo_tb",
+        parameters={"FIFO_DEPTH": depth},
+        seed=300 + depth,
+        testcase=HEAD_WRITE_BACK_TESTS,
+        build_args=FAST_SECDED,
+    )
+    assert cocotb_tests_run(f"unit_cmd_fifo_wb_d{depth}") == len(HEAD_WRITE_BACK_TESTS)
 
 
 @pytest.mark.parametrize("depth", [2, 8])
