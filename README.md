@@ -100,8 +100,9 @@ issues.
   into the encoder. Real wires will make them negative; they need RTL
   changes (earlier operand selection, pre-decoded push enables, a registered
   verdict or pre-computed tails).
-- Place and route, the flop-count check on the synthesised netlist and the
-  gate-level reset check from unknown state have not been run.
+- Place and route and the gate-level reset check from unknown state have not
+  been run; the synthesised netlist's flop count (all TMR copies kept) was
+  read by hand from that one run, not by a make target.
 - Coverage, formal proofs and mutation testing (the requirements' second CI
   tier) are not built yet.
 - The element-wise latency has 2 cycles of margin at R = 256 (790 of 792);
@@ -113,7 +114,8 @@ issues.
   the global page.
 - Bound checkers without a reset-seen guard (the TMR register's, for
   example) can fire on random initial state if a testbench clocks the design
-  before it drives reset; every testbench here drives reset first.
+  before it drives reset, so a testbench must drive reset before its first
+  clock edge; the fixed seeds of `make test` pass.
 - The Wishbone master of cocotbext-wishbone keeps one request in flight, so
   the top-level tests drive back-to-back pipelined traffic with their own
   small master and use cocotbext-wishbone's for one test only.
