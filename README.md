@@ -70,7 +70,7 @@ acknowledge to the DONE interrupt.
 | target (requirements) | limit | measured |
 |---|---|---|
 | element-wise command, R = 256 destination registers | 3R+24 = 792 | 790 |
-| element-wise command, R = 64 | 216 | 203 |
+| element-wise command, R = 64 (worst of add, axpy, partial tail) | 216 | 205 |
 | dot product, R = 256 source registers | 2R+24 = 536 | 531 |
 | dot product, R = 64 | 152 | 141 |
 | longest wait between a channel's slices, eight channels saturated | 400 | 342 |
