@@ -7,7 +7,7 @@ SIM_LIST   := rtl/iron_vector_sim.f
 SYNTH_LIST := rtl/iron_vector.f
 SV_FILES   := $(shell git ls-files '*.sv' '*.v' 2>/dev/null)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab clean synth
 
 all: lint test elab
 
@@ -40,3 +40,17 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Stock OpenROAD flow through synthesis and floorplan, outside the source
+# tree (not part of CI: about half an hour), then the slack, flop and TMR
+# summary. SYNTH_DIR must lie outside the repository.
+SYNTH_DIR ?= /tmp/iron_vector_synth
+FLOW_MAKE = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	WORK_HOME=$(SYNTH_DIR)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_DIR)
+	$(FLOW_MAKE) floorplan
+	IV_SYNTH_REPORT=$(SYNTH_DIR)/iv_synth_report.txt $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/flow/synth_timing.tcl
+	$(PYTHON) flow/synth_report.py $(SYNTH_DIR)/iv_synth_report.txt

@@ -130,11 +130,17 @@ iv_scheduler #(CHANNELS, NREG, SLICE)
   seq_sched_rpt_valid_i``, ``input slice_rpt_t seq_sched_rpt_i``,
   ``output [CHANNELS-1:0] sched_seq_abort_o`` (level while ABORTING).
   Datapath: ``output cmd_info_t sched_dp_info_o [CHANNELS]`` (active
-  command of each channel), ``input dp_sched_abort_valid_i``, ``input [2:0]
-  dp_sched_abort_chan_i``.
+  command of each channel, also to iv_gs_unit), ``input dp_sched_abort_valid_i``, ``input [2:0]
+  dp_sched_abort_chan_i``, ``input gs_sched_abort_valid_i``, ``input [2:0]
+  gs_sched_abort_chan_i`` (both may pulse in one cycle, for different
+  channels).
   Write queue: ``input wq_sched_retire_valid_i``, ``input [2:0]
   wq_sched_retire_chan_i``, ``input wq_sched_retire_aborted_i``,
-  ``input wq_sched_write_valid_i``, ``input [2:0] wq_sched_write_chan_i``.
+  ``input wq_sched_write_valid_i``, ``input [2:0] wq_sched_write_chan_i``,
+  ``input [12:0] wq_sched_write_inc_i`` (added to WRITTEN),
+  ``input wq_sched_flag_valid_i``, ``input [2:0] wq_sched_flag_chan_i``,
+  ``input [1:0] wq_sched_flags_i`` (ORed into the channel's sticky flags
+  while it runs; a newly set flag is a FLAG event).
   Front end: ``input [CHANNELS-1:0] fe_sched_resume_i``,
   ``fe_sched_flush_i``, ``fe_sched_clear_flags_i`` (pulses),
   ``output chan_status_t sched_fe_status_o [CHANNELS]``, ``output
@@ -156,11 +162,42 @@ iv_access_seq #(SLICE)
   left the write queue), ``output seq_obs_valid_o``, ``output [2:0]
   seq_obs_chan_o`` (channel of the current slice, for measurement),
   ``output tmr_mismatch_o`` (control state is TMR).
+  Gather/scatter hand-over: ``output seq_gs_start_o``, ``seq_gs_chan_o``,
+  ``seq_gs_next_step_o``, ``seq_gs_run_o``, ``seq_gs_pre_live_o``,
+  ``seq_gs_credit_avail_o``, ``input gs_seq_credit_take_i``,
+  ``gs_seq_done_i``, ``gs_seq_next_step_i``, ``gs_seq_all_issued_i`` (see
+  iv_gs_unit). While the current context is a gather or scatter the sequencer
+  issues no read; it leaves the context on done or abort and reports the
+  unit's progress.
   Read order of step k: VS1 (vs1_head + k), then VS2 (vs2_head + k) unless
   scalar form or vs1_head == vs2_head, then VD (the destination) only for
   the last step of an element-wise command whose last register is partial.
   DOT reads vs1/vs2 only; its steps are source registers. The step's last
   read carries ``step_end``; ``dest`` is vd_head + k (DOT: vd_head).
+
+iv_gs_unit #(CHANNELS, NREG, SLICE)
+  Slice hand-over from the sequencer: ``input seq_gs_start_i`` (one cycle,
+  the first cycle a gather/scatter context is the sequencer's current one),
+  ``input [2:0] seq_gs_chan_i``, ``input [12:0] seq_gs_next_step_i`` (valid
+  with start), ``input seq_gs_run_i`` (level: the context is current and not
+  aborted; when it falls without a done the unit abandons the slice at once),
+  ``input seq_gs_pre_live_i`` (a live preload waits), ``input
+  seq_gs_credit_avail_i`` (the sequencer's credit counter is not zero),
+  ``output gs_seq_credit_take_o`` (one credit, only while avail),
+  ``output gs_seq_done_o`` (one cycle, while run: the slice is over and
+  nothing more is issued or committed for it), ``output [12:0]
+  gs_seq_next_step_o``, ``output gs_seq_all_issued_o`` (with done).
+  Command fields: ``input cmd_info_t sched_gs_info_i [CHANNELS]`` (the
+  scheduler's per-channel decoded command, the same array the datapath gets).
+  ``input [7:0] sched_gs_abort_i`` (level while a channel is ABORTING).
+  Pool port: ``output gs_arb_valid_o``, ``output pool_req_t gs_arb_req_o``
+  (reads only, from flops), ``input arb_gs_grant_i``, ``input pool_rsp_t
+  pool_gs_rsp_i`` (uses ``src == SRC_GS``).
+  Write queue: ``output gs_wq_valid_o``, ``output wq_entry_t gs_wq_entry_o``
+  (from flops, held until ready), ``input wq_gs_ready_i``.
+  Scheduler: ``output gs_sched_abort_valid_o``, ``output [2:0]
+  gs_sched_abort_chan_o`` (one pulse per aborted command).
+  ``output tmr_mismatch_o``.
 
 iv_lane_dp #(CHANNELS)
   ``input pool_rsp_t pool_dp_rsp_i`` (uses ``src == SRC_CMD``),
@@ -174,6 +211,11 @@ iv_lane_dp #(CHANNELS)
 
 iv_write_queue
   ``input dp_wq_valid_i``, ``input wq_entry_t dp_wq_entry_i``,
+  ``input gs_wq_valid_i``, ``input wq_entry_t gs_wq_entry_i``, ``output
+  wq_gs_ready_o`` (``!dp_wq_valid_i``: the datapath cannot wait, the unit
+  can), ``output [12:0] wq_sched_write_inc_o`` (with write_valid),
+  ``output wq_sched_flag_valid_o``, ``output [2:0] wq_sched_flag_chan_o``,
+  ``output [1:0] wq_sched_flags_o`` (an entry with flags left),
   ``output wq_arb_valid_o``, ``output pool_req_t wq_arb_req_o`` (from flops),
   ``input arb_wq_grant_i``, ``output wq_seq_credit_o`` (pulse per entry
   leaving), ``output wq_sched_retire_valid_o``, ``output [2:0]

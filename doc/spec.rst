@@ -42,10 +42,11 @@ section "ISA Extensions and Methodology").
       | saved progress, retire | |checker |
       +-----------+------------+ +------+ |
                   | slice context         |
-        +---------v---------+             |
-        | iv_access_seq     |             |
-        +---------+---------+             |
-                  | command reads         |
+        +---------v---------+  +-------+  |
+        | iv_access_seq     |--| iv_gs_|  |
+        | (slice owner)     |  | unit  |  |
+        +---------+---------+  +---+---+  |
+                  | command reads  |      |
    +--------------v-----------------------v--+     +--------------+
    |          iv_port_arb (one per cycle)    |<----| iv_scrubber  |
    +--+-----------------+--------------------+     | iv_zeroize   |
@@ -56,17 +57,16 @@ section "ISA Extensions and Methodology").
       |        +--------+-----------------+
       |                 | corrected words, flags, tags
       |        +--------v-----------------+
-      |        | iv_lane_dp  EX1 EX2 ENC  |
-      |        +--------+-----------------+
+      |        | iv_lane_dp  EX1 EX2 ENC  |   (iv_gs_unit: own assembly
+      |        +--------+-----------------+    and encoder, second input)
       |                 | one entry per step
       |        +--------v-----------------+
       +--------| iv_write_queue           |
                +--------------------------+
 
-Gather and scatter are specified here (formats, ranges, checks) so that the
-group checker and the address map are final; their address unit is not built
-yet and the group checker rejects both opcodes as ILLEGAL until it is (see the
-README's known-issues list).
+Gather and scatter run in ``iv_gs_unit``, which takes over the pool port from
+the access sequencer for the slices of a gather or scatter command (section
+9, "Gather/scatter unit").
 
 2. Parameters
 =============
@@ -230,6 +230,10 @@ uncorrectable read in a command operand            no write of that command from
                                                    written; UNCORRECTABLE; ERROR IRQ; channel halts
 gather index >= source length                      element written as zero; flag GATHER_OOR
 scatter index >= destination length                element skipped; flag SCATTER_OOR
+uncorrectable gather or scatter read               index, source or merge word: as for an operand,
+                                                   no write from the write unit that needs it on;
+                                                   WRITTEN counts registers (gather) or elements
+                                                   (scatter)
 correctable error, any pool read                   corrected, written back by the fix queue, counted
 correctable error in a FIFO head                   corrected, written back into its FIFO slot in the
                                                    next cycle (unless popped or flushed); not counted
@@ -274,7 +278,7 @@ offset  register        type  fields
                               [31:24] TAG of the active or last command; [44:32]
                               PROGRESS (next step, as saved at the channel's last slice
                               switch); [60:48] WRITTEN (registers written by the
-                              active command, live)
+                              active command, live; scatter: elements)
 0x18    ERR_DETAIL      RO    [3:0] code; [15:8] tag; [28:16] destination registers
                               written (scatter: elements) by the failed command
 0x20    IRQ_STATUS      W1C   [0] DONE (retired without error); [1] ERROR (rejected or
@@ -317,7 +321,14 @@ offset  register           type  fields
 ======  =================  ====  ======================================================
 
 Counters saturate at all ones. Source codes in ECC_LAST: 0 init, 1 fix,
-2 scrub, 3 write queue, 4 bus, 5 command.
+2 scrub, 3 write queue, 4 bus, 5 command (sequencer), 6 gather/scatter.
+
+Flags are sticky per channel: set when the write unit (gather destination
+register, scatter run) that holds the out-of-range element leaves the write
+queue, so they are set by the time of the command's DONE; an aborted command
+sets them only for the write units it completed. A newly set flag raises
+IRQ_STATUS.FLAG. CONTROL.CLEAR_FLAGS clears them; a flag never halts the
+channel.
 
 ``irq_o[c]`` is the OR of channel c's IRQ_STATUS & IRQ_ENABLE;
 ``irq_fault_o`` the same for the fault bits.
@@ -488,6 +499,136 @@ sticky flags. Round-robin pointers are TMR registers too.
 With every channel saturated a channel waits at most seven slices of 3 x
 SLICE = 48 port slots, plus 2 switch cycles a slice and about 6 scrub slots:
 about 360 cycles, against the 400-cycle target.
+
+Gather/scatter unit
+-------------------
+
+``iv_gs_unit`` executes GATHER and SCATTER. The access sequencer stays the
+owner of every slice: it loads, preloads and switches contexts, reports
+progress and holds the write-queue credits for all commands. When its current
+context is a gather or scatter it issues nothing itself and hands the slice to
+the unit, which has its own port request register (requester ``SRC_GS``,
+lowest priority, after the sequencer's ``SRC_CMD``; the two never issue for
+the same slice), takes credits from the sequencer's counter, assembles and
+encodes its own result words and pushes them into the write queue's second
+input. The lane datapath ignores ``SRC_GS`` responses.
+
+::
+
+   iv_access_seq --start, chan, next_step, run, pre_live, credit_avail-->  iv_gs_unit
+                 <--done, next_step, all_issued, credit_take---------------
+   iv_gs_unit: index buffer -> element walk -> request register -> port
+               pool responses (SRC_GS) -> index buffer (VS2) | assembly (VS1, VD)
+               assembly -> encoder -> write queue (second input, waits while the
+               lane datapath pushes)
+
+Notation: L lanes per register (8 int8, 4 int16), n the count, s the scalar,
+idx[i] the i-th index (bits [16*(i mod 4) +: 16] of register vs2_head + i/4,
+unsigned), compared with s as unsigned 32-bit numbers.
+
+**Gather.** Destination register k holds elements kL to min(kL+L, n)-1. An
+element with idx[i] >= s is written as zero and flags GATHER_OOR; otherwise
+it is lane idx[i] mod L of source word vs1_head + idx[i]/L. Walking the
+elements in order, a source word is read for an in-range element whose source
+word differs from the word of the previous in-range element of the slice
+(and for the first in-range element of a slice); out-of-range elements read
+nothing and do not break the sequence, so consecutive elements on one word
+share one read, across register boundaries too. A partial last register (n
+not a multiple of L) reads its old word once (``OPND_VD``) and keeps the lanes
+past the count. One write per destination register.
+
+**Scatter.** Source register k (elements kL onwards) is read once
+(``OPND_VS1``). An element with idx[i] >= s is skipped and flags SCATTER_OOR;
+otherwise it goes to lane idx[i] mod L of destination word vd_head + idx[i]/L.
+A *run* is a maximal sequence of elements whose in-range elements all hit
+one destination word; out-of-range elements do not end it. A run ends when an
+in-range element hits another word, at the command's end, or at the end of a
+slice after which the unit switches to another context. Its word is built in
+a merge buffer in element order (the last element on a lane wins), then
+written once:
+
+* every lane hit: written without a read;
+* otherwise the old word is the base. If one of the unit's previous
+  ``GsFwdRuns`` = 7 write units (of any channel, in the unit's order) wrote
+  this word for the same command, the base is forwarded from the newest such
+  unit's assembled word, with no pool read; otherwise the word is read from
+  the pool (``OPND_VD``).
+
+The forwarding is what makes a destination read see the command's own
+earlier writes: every write unit holds a write-queue credit from its commit
+until its write is granted, and there are ``WqDepth`` = 8 credits, so when run
+m commits, runs m-8 and older have left the write queue and their words are in
+the pool; runs m-7 to m-1 are forwarded. The bound checker asserts that no
+merge read reaches the port while a write of the unit to the same word is
+committed and not yet granted. A command's first slice clears the channel's
+entries from the forwarding window, so a later command never sees an
+aborted command's unwritten words.
+
+**Index reads** (``OPND_VS2``) run ahead of the element walk through a small
+buffer, so that the walk finds the index of its next element ready and the
+port never waits on an index response except at the start of a slice. Every
+index word is read once per command.
+
+Write units and entries:
+
+==========  =========================  =========================================
+operation   write unit                 entry fields
+==========  =========================  =========================================
+gather      one destination register   ``wr_inc`` 1; ``flags`` GATHER_OOR if an
+                                       element of the register is out of range
+scatter     one run                    ``wr_inc``: the elements from the end of
+                                       the previous entry of the command to the
+                                       element before the one that ended the run
+                                       (the last run: to the end); ``flags``
+                                       SCATTER_OOR for the skipped elements among
+                                       them
+==========  =========================  =========================================
+
+A scatter whose last elements hold no run (all of them out of range, or every
+element) ends with an entry without a write that carries ``last``, its
+``wr_inc`` and flags; the same at a slice end that leaves skipped elements
+behind no run. Each entry takes one credit at its commit; every credit taken
+gives exactly one entry.
+
+**Slices.** A gather or scatter slice is a budget of B = max(3 x SLICE, W)
+port slots (reads the unit issues plus writes it commits), W the worst case
+of one register of the command: 7 (gather int16: 1 index, 4 source, 1 tail,
+1 write), 12 (gather int8), 10 (scatter int16: 1 source, 1 index, 4 merge
+reads, 4 writes), 19 (scatter int8). At the defaults B = 48. The unit starts a
+register (gather: destination, scatter: source) only if its worst case fits
+what is left of the budget, so a slice never takes more than B slots, overrun
+included. When the budget is used up the slice ends only if a live preload
+waits in the sequencer: the unit finishes its started registers, writes out
+the open run, reports the next register as progress and stops. Without a
+preload it starts a fresh budget and goes on with no gap, the open run kept.
+Progress (STATUS.PROGRESS) is a register index, as for the other operations.
+
+**Aborts.** An uncorrectable index, source or merge word poisons the write
+unit that needs it: for gather the destination register holding the first
+element that uses the word (a poisoned tail read: the last register); for
+scatter the run open when the walk reaches the first element of a poisoned
+index or source word, or the run whose merge read was poisoned. That write
+unit becomes the marker entry ``{write 0, last 1, aborted 1}``, the unit
+reports the abort to the scheduler and issues nothing more for the command;
+entries it had already committed after it leave without a write and without
+``last``. Earlier write units are written. WRITTEN counts destination
+registers (gather) or elements (scatter: the sum of ``wr_inc`` of the written
+entries). A poisoned index never steers a request: its elements get no reads.
+
+**Cycle bound.** Let S be the slots a command needs for its indices: index
+reads ceil(n/4), source reads after the coalescing above (scatter: R =
+ceil(n/L)), destination reads (gather: the tail; scatter: merge reads not
+forwarded), writes (one per write unit). Alone on the engine with the
+scrubber running, a gather or scatter takes at most S + ceil(S /
+SCRUB_INTERVAL) + 24 cycles from the CMD_HI acknowledge to DONE: the port
+idles at most 24 cycles in the whole command (start, the first index
+response, the last write's pipeline, status).
+
+All control state of the unit (context, walk position, index buffer, budget,
+request register, run and window tags, credits, descriptor and response
+queue pointers, stage valids, poison bits) is in TMR registers; the data
+words (source, merge buffer, forwarding data) are SECDED-checked when they
+leave the pool and plain flops after that.
 
 TMR
 ---

@@ -459,6 +459,10 @@ module iron_vector
       .pool_rsp_o      (pool_rsp)
   );
 
+  // The gather/scatter requester is not wired yet.
+  assign src_arb_valid[SRC_GS] = 1'b0;
+  assign src_arb_req[SRC_GS]   = '0;
+
   // Any voter disagreement anywhere is one event for the global counter.
   assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | sched_tmr_mismatch | chk_tmr_mismatch |
       dp_tmr_mismatch | seq_tmr_mismatch | wq_tmr_mismatch;

@@ -504,6 +504,8 @@ module iv_lane_dp
     dp_wq_entry_o.write    = write_enc_q;
     dp_wq_entry_o.last     = last_enc_q;
     dp_wq_entry_o.aborted  = aborted_enc_q;
+    dp_wq_entry_o.flags    = '0;
+    dp_wq_entry_o.wr_inc   = StepW'(1);
     dp_wq_entry_o.chan     = chan_enc_q;
     dp_wq_entry_o.addr     = dest_enc_q;
     dp_wq_entry_o.codeword = codeword_enc;

@@ -24,9 +24,20 @@ package iv_pkg;
   localparam int unsigned WqDepth = 8;  // write queue entries (sequencer credits)
   localparam int unsigned FixDepth = 4;  // correction write-back queue entries
 
-  // The gather/scatter address unit is not built yet: the group checker
-  // rejects both opcodes as ILLEGAL while this is clear.
+  // The gather/scatter unit is wired in only when this is set; while clear the
+  // group checker rejects both opcodes as ILLEGAL.
   localparam bit GatherScatterBuilt = 1'b0;
+
+  // Gather/scatter slices: a slice is a budget of port slots, at least
+  // GsSliceFactor x SLICE, and at least the worst case of one register.
+  localparam int unsigned GsSliceFactor = 3;
+  localparam int unsigned GsWorstGather16 = 7;  // 1 index, 4 source, 1 tail, 1 write
+  localparam int unsigned GsWorstGather8 = 12;  // 2 index, 8 source, 1 tail, 1 write
+  localparam int unsigned GsWorstScatter16 = 10;  // 1 source, 1 index, 4 x (merge read, write)
+  localparam int unsigned GsWorstScatter8 = 19;  // 1 source, 2 index, 8 x (merge read, write)
+  // A scatter merge read is forwarded from the unit's own last GsFwdRuns
+  // write units when one of them wrote the same word.
+  localparam int unsigned GsFwdRuns = WqDepth - 1;
 
   // Identification returned by the global page.
   localparam logic [31:0] IdValue = 32'h4956_4543;  // "IVEC"
@@ -142,10 +153,13 @@ package iv_pkg;
     SRC_SCRUB = 3'd2,
     SRC_WQ    = 3'd3,
     SRC_BUS   = 3'd4,
-    SRC_CMD   = 3'd5
+    SRC_CMD   = 3'd5,  // access sequencer: element-wise and dot reads
+    SRC_GS    = 3'd6   // gather/scatter unit: index, source and merge reads
   } src_e;
-  localparam int unsigned NumSrc = 6;
+  localparam int unsigned NumSrc = 7;
 
+  // Gather/scatter reads use the same codes: VS1 a source (data) word, VS2 an
+  // index word, VD an old destination word read for a merge.
   typedef enum logic [1:0] {
     OPND_VS1 = 2'd0,
     OPND_VS2 = 2'd1,
@@ -212,11 +226,14 @@ package iv_pkg;
     logic             all_issued;  // every step of the command issued
   } slice_rpt_t;
 
-  // One write-queue entry; every step of a command produces exactly one.
+  // One write-queue entry; every step of a command produces exactly one, and
+  // every gather/scatter write unit (destination register, scatter run) one.
   typedef struct packed {
     logic                write;     // 0: no port access (dot partial step, dropped)
     logic                last;      // retire the command when this entry pops
     logic                aborted;   // the command was aborted by an uncorrectable operand
+    logic [FlagW-1:0]    flags;     // sticky flags raised by the elements of this entry
+    logic [StepW-1:0]    wr_inc;    // added to WRITTEN when the write is granted
     logic [ChanW-1:0]    chan;
     logic [RegAddrW-1:0] addr;
     logic [CodeW-1:0]    codeword;
