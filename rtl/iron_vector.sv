@@ -138,6 +138,28 @@ module iron_vector
   logic                           seq_obs_valid;
   logic         [      ChanW-1:0] seq_obs_chan;
 
+  // Sequencer <-> gather/scatter unit, unit -> write queue and scheduler
+  logic                           seq_gs_start;
+  logic         [      ChanW-1:0] seq_gs_chan;
+  logic         [      StepW-1:0] seq_gs_next_step;
+  logic                           seq_gs_run;
+  logic                           seq_gs_pre_live;
+  logic                           seq_gs_credit_avail;
+  logic                           gs_seq_credit_take;
+  logic                           gs_seq_done;
+  logic         [      StepW-1:0] gs_seq_next_step;
+  logic                           gs_seq_all_issued;
+  logic                           gs_wq_valid;
+  wq_entry_t                      gs_wq_entry;
+  logic                           wq_gs_ready;
+  logic                           gs_sched_abort_valid;
+  logic         [      ChanW-1:0] gs_sched_abort_chan;
+  logic         [      StepW-1:0] wq_sched_write_inc;
+  logic                           wq_sched_flag_valid;
+  logic         [      ChanW-1:0] wq_sched_flag_chan;
+  logic         [      FlagW-1:0] wq_sched_flags;
+  logic                           gs_tmr_mismatch;
+
   // Pool port: requesters in src_e order, arbiter, pool
   logic         [     NumSrc-1:0] src_arb_valid;
   pool_req_t                      src_arb_req             [  NumSrc];
@@ -358,6 +380,16 @@ module iron_vector
       .seq_arb_req_o        (src_arb_req[SRC_CMD]),
       .arb_seq_grant_i      (arb_src_grant[SRC_CMD]),
       .wq_seq_credit_i      (wq_seq_credit),
+      .seq_gs_start_o       (seq_gs_start),
+      .seq_gs_chan_o        (seq_gs_chan),
+      .seq_gs_next_step_o   (seq_gs_next_step),
+      .seq_gs_run_o         (seq_gs_run),
+      .seq_gs_pre_live_o    (seq_gs_pre_live),
+      .seq_gs_credit_avail_o(seq_gs_credit_avail),
+      .gs_seq_credit_take_i (gs_seq_credit_take),
+      .gs_seq_done_i        (gs_seq_done),
+      .gs_seq_next_step_i   (gs_seq_next_step),
+      .gs_seq_all_issued_i  (gs_seq_all_issued),
       .seq_obs_valid_o      (seq_obs_valid),
       .seq_obs_chan_o       (seq_obs_chan),
       .tmr_mismatch_o       (seq_tmr_mismatch)
@@ -382,6 +414,9 @@ module iron_vector
       .rst_ni                   (rst_sync_n),
       .dp_wq_valid_i            (dp_wq_valid),
       .dp_wq_entry_i            (dp_wq_entry),
+      .gs_wq_valid_i            (gs_wq_valid),
+      .gs_wq_entry_i            (gs_wq_entry),
+      .wq_gs_ready_o            (wq_gs_ready),
       .wq_arb_valid_o           (src_arb_valid[SRC_WQ]),
       .wq_arb_req_o             (src_arb_req[SRC_WQ]),
       .arb_wq_grant_i           (arb_src_grant[SRC_WQ]),
@@ -391,6 +426,10 @@ module iron_vector
       .wq_sched_retire_aborted_o(wq_sched_retire_aborted),
       .wq_sched_write_valid_o   (wq_sched_write_valid),
       .wq_sched_write_chan_o    (wq_sched_write_chan),
+      .wq_sched_write_inc_o     (wq_sched_write_inc),
+      .wq_sched_flag_valid_o    (wq_sched_flag_valid),
+      .wq_sched_flag_chan_o     (wq_sched_flag_chan),
+      .wq_sched_flags_o         (wq_sched_flags),
       .tmr_mismatch_o           (wq_tmr_mismatch)
   );
 
@@ -459,9 +498,18 @@ module iron_vector
       .pool_rsp_o      (pool_rsp)
   );
 
-  // The gather/scatter requester is not wired yet.
+  // The gather/scatter unit is not wired yet.
   assign src_arb_valid[SRC_GS] = 1'b0;
-  assign src_arb_req[SRC_GS]   = '0;
+  assign src_arb_req[SRC_GS] = '0;
+  assign gs_seq_credit_take = 1'b0;
+  assign gs_seq_done = 1'b0;
+  assign gs_seq_next_step = '0;
+  assign gs_seq_all_issued = 1'b0;
+  assign gs_wq_valid = 1'b0;
+  assign gs_wq_entry = '0;
+  assign gs_sched_abort_valid = 1'b0;
+  assign gs_sched_abort_chan = '0;
+  assign gs_tmr_mismatch = 1'b0;
 
   // Any voter disagreement anywhere is one event for the global counter.
   assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | sched_tmr_mismatch | chk_tmr_mismatch |

@@ -1,6 +1,7 @@
-// Access sequencer: turns the current slice context into the command read
-// stream (VS1, VS2, VD per step), one request register towards the pool port,
-// write-queue credits per step, slice switching to a preloaded context, aborts.
+// Access sequencer: owner of every slice. Turns the current element-wise or
+// dot context into the command read stream (VS1, VS2, VD per step) and hands
+// gather/scatter contexts to iv_gs_unit; holds the write-queue credits of both,
+// switches to a preloaded context at a slice end, drops aborted contexts.
 module iv_access_seq
   import iv_pkg::*;
 #(
@@ -21,6 +22,17 @@ module iv_access_seq
     input  logic                         arb_seq_grant_i,
     // Write queue: an entry left
     input  logic                         wq_seq_credit_i,
+    // Gather/scatter unit: slice hand-over and credits
+    output logic                         seq_gs_start_o,
+    output logic       [      ChanW-1:0] seq_gs_chan_o,
+    output logic       [      StepW-1:0] seq_gs_next_step_o,
+    output logic                         seq_gs_run_o,
+    output logic                         seq_gs_pre_live_o,
+    output logic                         seq_gs_credit_avail_o,
+    input  logic                         gs_seq_credit_take_i,
+    input  logic                         gs_seq_done_i,
+    input  logic       [      StepW-1:0] gs_seq_next_step_i,
+    input  logic                         gs_seq_all_issued_i,
     // Observation: channel of the current slice
     output logic                         seq_obs_valid_o,
     output logic       [      ChanW-1:0] seq_obs_chan_o,
@@ -134,6 +146,10 @@ module iv_access_seq
 
   assign cur_step = cur_ctx_q.next_step;
 
+  // Gather and scatter contexts are run by iv_gs_unit: no read of our own.
+  logic cur_is_gs;
+  assign cur_is_gs = (cur_info.exe == EXE_GATHER) || (cur_info.exe == EXE_SCATTER);
+
   assign need_vs2 = !cur_info.scalar_form && (cur_info.vs1_head != cur_info.vs2_head);
   assign last_step = (cur_step == (cur_info.nsteps - StepW'(1)));
   assign elementwise = (cur_info.exe == EXE_ADD) || (cur_info.exe == EXE_SUB) ||
@@ -190,6 +206,9 @@ module iv_access_seq
   logic                   step_take;
   logic                   step_done;
   logic                   all_issued;
+  logic                   gs_run;
+  logic                   gs_leave;
+  logic                   gs_all_issued;
   logic                   slice_full;
   logic                   pre_live;
   logic                   cur_switch;
@@ -250,18 +269,25 @@ module iv_access_seq
   // A step starts only with a free credit; its later reads need none.
   assign credit_free = (credit_q != '0);
   assign req_load_en = !seq_arb_valid_q || arb_seq_grant_i;
-  assign rd_avail = cur_valid_q && !abort_cur && ((cur_phase_q != OPND_VS1) || credit_free);
+  assign rd_avail = cur_valid_q && !cur_is_gs && !abort_cur &&
+      ((cur_phase_q != OPND_VS1) || credit_free);
   assign rd_load = req_load_en && rd_avail;
   assign step_take = rd_load && (cur_phase_q == OPND_VS1);
   assign step_done = rd_load && rd_step_end;
-  assign all_issued = step_done && last_step;
   assign slice_full = (slice_cnt_q == SliceLast);
+
+  // A gather/scatter slice ends when the unit says so (its own budget decides)
+  // or by an abort; the unit's report replaces the step counter's.
+  assign gs_run = cur_valid_q && cur_is_gs && !abort_cur;
+  assign gs_leave = gs_run && gs_seq_done_i;
+  assign gs_all_issued = gs_leave && gs_seq_all_issued_i;
+  assign all_issued = (step_done && last_step) || gs_all_issued;
 
   // At a slice end with steps left, switch only to a preload that will run;
   // without one the channel keeps the port for a fresh slice.
   assign pre_live = pre_valid_q && !abort_pre;
   assign cur_switch = step_done && !last_step && slice_full && pre_live;
-  assign cur_leave = all_issued || cur_switch || abort_cur;
+  assign cur_leave = all_issued || cur_switch || gs_leave || abort_cur;
   assign cur_free = !cur_valid_q || cur_leave;
 
   // One report a cycle: a leaving current context goes first, an aborted
@@ -431,12 +457,17 @@ module iv_access_seq
   logic [CreditW-1:0] credit_d;
   logic               open_en;
 
-  assign step_commit = seq_arb_valid_q && arb_seq_grant_i && seq_arb_req_q.tag.step_end;
+  assign step_commit   = seq_arb_valid_q && arb_seq_grant_i && seq_arb_req_q.tag.step_end;
   assign credit_refund = abort_open && !step_commit;
 
-  assign credit_en = step_take || wq_seq_credit_i || credit_refund;
-  assign credit_d = credit_q - CreditW'(step_take) + CreditW'(wq_seq_credit_i) +
-      CreditW'(credit_refund);
+  // The gather/scatter unit takes credits only while its context is current,
+  // when the sequencer takes none.
+  logic gs_take;
+  assign gs_take = gs_seq_credit_take_i && credit_free;
+
+  assign credit_en = step_take || gs_take || wq_seq_credit_i || credit_refund;
+  assign credit_d = credit_q - CreditW'(step_take) - CreditW'(gs_take) +
+      CreditW'(wq_seq_credit_i) + CreditW'(credit_refund);
 
   iv_tmr_reg #(
       .WIDTH(CreditW),
@@ -483,8 +514,14 @@ module iv_access_seq
 
   always_comb begin
     if (cur_leave) begin
-      rpt_d.chan       = cur_ctx_q.chan;
-      rpt_d.next_step  = abort_cur ? cur_step : cur_step + StepW'(1);
+      rpt_d.chan = cur_ctx_q.chan;
+      if (abort_cur) begin
+        rpt_d.next_step = cur_step;
+      end else if (cur_is_gs) begin
+        rpt_d.next_step = gs_seq_next_step_i;
+      end else begin
+        rpt_d.next_step = cur_step + StepW'(1);
+      end
       rpt_d.all_issued = all_issued;
     end else begin
       rpt_d.chan       = pre_ctx_q.chan;
@@ -519,6 +556,36 @@ module iv_access_seq
   assign seq_obs_valid_o       = cur_valid_q;
   assign seq_obs_chan_o        = cur_ctx_q.chan;
 
+  // ---------------------------------------------------------------------------
+  // Gather/scatter hand-over: start marks the first cycle a loaded gather or
+  // scatter context is current; run holds while it stays current and live.
+  // ---------------------------------------------------------------------------
+  logic gs_start_q;
+  logic gs_start_d;
+  logic gs_start_en;
+  logic gs_start_mismatch;
+
+  assign gs_start_d = cur_load && ((cur_ctx_d.exe == EXE_GATHER) || (cur_ctx_d.exe == EXE_SCATTER));
+  assign gs_start_en = gs_start_d || gs_start_q;
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_gs_start (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (gs_start_en),
+      .d_i       (gs_start_d),
+      .q_o       (gs_start_q),
+      .mismatch_o(gs_start_mismatch)
+  );
+
+  assign seq_gs_start_o        = gs_start_q;
+  assign seq_gs_chan_o         = cur_ctx_q.chan;
+  assign seq_gs_next_step_o    = cur_step;
+  assign seq_gs_run_o          = gs_run;
+  assign seq_gs_pre_live_o     = pre_live;
+  assign seq_gs_credit_avail_o = credit_free;
+
   // Decoded fields the read stream does not need, the write fields of a read
   // (constant; the request register holds address and tag only).
   logic unused_info;
@@ -527,6 +594,6 @@ module iv_access_seq
   assign tmr_mismatch_o = abort_hold_mismatch | cur_valid_mismatch | cur_ctx_mismatch |
       cur_phase_mismatch | slice_cnt_mismatch | pre_valid_mismatch | pre_ctx_mismatch |
       req_valid_mismatch | req_mismatch | credit_mismatch | open_mismatch | open_chan_mismatch |
-      rpt_valid_mismatch;
+      rpt_valid_mismatch | gs_start_mismatch;
 
 endmodule

@@ -1,14 +1,18 @@
-// In-order write queue between the lane datapath and the pool port. Every step
-// leaves one entry; entries with a write wait for their port grant, the others
-// (dot partial steps, dropped steps) leave without a port access.
+// In-order write queue between the result producers (lane datapath, gather/
+// scatter unit) and the pool port. Every step or write unit leaves one entry;
+// entries with a write wait for their port grant, the others leave at once.
 module iv_write_queue
   import iv_pkg::*;
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    // Datapath push
+    // Datapath push (cannot wait) and gather/scatter push (waits while the
+    // datapath pushes)
     input  logic                  dp_wq_valid_i,
     input  wq_entry_t             dp_wq_entry_i,
+    input  logic                  gs_wq_valid_i,
+    input  wq_entry_t             gs_wq_entry_i,
+    output logic                  wq_gs_ready_o,
     // Pool port
     output logic                  wq_arb_valid_o,
     output pool_req_t             wq_arb_req_o,
@@ -20,6 +24,10 @@ module iv_write_queue
     output logic                  wq_sched_retire_aborted_o,
     output logic                  wq_sched_write_valid_o,
     output logic      [ChanW-1:0] wq_sched_write_chan_o,
+    output logic      [StepW-1:0] wq_sched_write_inc_o,
+    output logic                  wq_sched_flag_valid_o,
+    output logic      [ChanW-1:0] wq_sched_flag_chan_o,
+    output logic      [FlagW-1:0] wq_sched_flags_o,
     output logic                  tmr_mismatch_o
 );
 
@@ -38,19 +46,31 @@ module iv_write_queue
     logic                write;
     logic                last;
     logic                aborted;
+    logic [FlagW-1:0]    flags;
+    logic [StepW-1:0]    wr_inc;
     logic [ChanW-1:0]    chan;
     logic [RegAddrW-1:0] addr;
   } wq_ctl_t;
 
-  // Control fields of the pushed entry.
-  wq_ctl_t push_ctl;
+  // One push a cycle: the datapath's entry comes out of its last stage and
+  // cannot wait, so the gather/scatter unit holds its entry while the
+  // datapath pushes. Both hold credits, so the queue has room for either.
+  logic      push_valid;
+  wq_entry_t push_entry;
+  wq_ctl_t   push_ctl;
+
+  assign wq_gs_ready_o = !dp_wq_valid_i;
+  assign push_valid    = dp_wq_valid_i || gs_wq_valid_i;
+  assign push_entry    = dp_wq_valid_i ? dp_wq_entry_i : gs_wq_entry_i;
 
   always_comb begin
-    push_ctl.write   = dp_wq_entry_i.write;
-    push_ctl.last    = dp_wq_entry_i.last;
-    push_ctl.aborted = dp_wq_entry_i.aborted;
-    push_ctl.chan    = dp_wq_entry_i.chan;
-    push_ctl.addr    = dp_wq_entry_i.addr;
+    push_ctl.write   = push_entry.write;
+    push_ctl.last    = push_entry.last;
+    push_ctl.aborted = push_entry.aborted;
+    push_ctl.flags   = push_entry.flags;
+    push_ctl.wr_inc  = push_entry.wr_inc;
+    push_ctl.chan    = push_entry.chan;
+    push_ctl.addr    = push_entry.addr;
   end
 
   logic                 head_valid_q;
@@ -82,9 +102,9 @@ module iv_write_queue
   // The head refills from the ring, or straight from the push when the ring
   // is empty; a push that does not go to the head joins the ring.
   assign head_from_body = head_load && !body_empty;
-  assign head_fill = head_from_body || (head_load && dp_wq_valid_i);
+  assign head_fill = head_from_body || (head_load && push_valid);
   assign body_pop = head_from_body;
-  assign body_push = dp_wq_valid_i && !(head_load && body_empty);
+  assign body_push = push_valid && !(head_load && body_empty);
 
   // The sequencer's credits keep a push away from a full queue; the bound
   // checker asserts it.
@@ -101,7 +121,7 @@ module iv_write_queue
   logic                    head_valid_d;
   wq_ctl_t                 head_ctl_d;
 
-  assign head_valid_d = !body_empty || dp_wq_valid_i;
+  assign head_valid_d = !body_empty || push_valid;
 
   iv_tmr_reg #(
       .WIDTH(1)
@@ -131,7 +151,7 @@ module iv_write_queue
     if (head_from_body) begin
       head_codeword_q <= body_codeword_q[body_rd_ptr_q];
     end else if (head_fill) begin
-      head_codeword_q <= dp_wq_entry_i.codeword;
+      head_codeword_q <= push_entry.codeword;
     end
   end
 
@@ -152,7 +172,7 @@ module iv_write_queue
 
     always_ff @(posedge clk_i) begin
       if (slot_write) begin
-        body_codeword_q[slot] <= dp_wq_entry_i.codeword;
+        body_codeword_q[slot] <= push_entry.codeword;
       end
     end
   end
@@ -221,5 +241,9 @@ module iv_write_queue
   assign wq_sched_retire_aborted_o = head_ctl_q.aborted;
   assign wq_sched_write_valid_o    = wq_arb_valid_o && arb_wq_grant_i;
   assign wq_sched_write_chan_o     = head_ctl_q.chan;
+  assign wq_sched_write_inc_o      = head_ctl_q.wr_inc;
+  assign wq_sched_flag_valid_o     = head_leave && (head_ctl_q.flags != '0);
+  assign wq_sched_flag_chan_o      = head_ctl_q.chan;
+  assign wq_sched_flags_o          = head_ctl_q.flags;
 
 endmodule

@@ -1,6 +1,6 @@
 // Access sequencer invariants: credit bounds, request handshake, one report
-// per accepted context, no reads for an aborting channel, and the read order
-// and tags of every step against the context's decoded command.
+// per accepted context, no reads for an aborting channel, the read order and
+// tags of every step, and the gather/scatter hand-over.
 module iv_access_seq_checker
   import iv_pkg::*;
 #(
@@ -40,7 +40,15 @@ module iv_access_seq_checker
     input logic                                 pre_drop,
     input logic                                 ctx_direct,
     input logic                                 req_load_en,
-    input logic       [        MaxChannels-1:0] abort_chan
+    input logic       [        MaxChannels-1:0] abort_chan,
+    // Gather/scatter hand-over
+    input logic                                 cur_is_gs,
+    input logic                                 gs_run,
+    input logic                                 gs_take,
+    input logic                                 gs_all_issued,
+    input logic                                 seq_gs_start_o,
+    input logic                                 gs_seq_credit_take_i,
+    input logic                                 gs_seq_done_i
 );
 
   localparam int unsigned CreditW = $clog2(WqDepth + 1);
@@ -74,7 +82,7 @@ module iv_access_seq_checker
   // ---------------------------------------------------------------------------
   logic [CreditW+1:0] credit_next;
   assign credit_next = (CreditW + 2)'(credit_q) + (CreditW + 2)'(wq_seq_credit_i) +
-      (CreditW + 2)'(credit_refund) - (CreditW + 2)'(step_take);
+      (CreditW + 2)'(credit_refund) - (CreditW + 2)'(step_take) - (CreditW + 2)'(gs_take);
 
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (checks_off) credit_q <= CreditW'(WqDepth));
@@ -89,6 +97,15 @@ module iv_access_seq_checker
   // An abandoned step is never a step that also starts in the same cycle.
   a_refund_not_take :
   assert property (@(posedge clk_i) disable iff (checks_off) !(credit_refund && step_take));
+
+  // The unit takes credits only while its context runs and one is free; the
+  // sequencer takes none meanwhile.
+  a_gs_take_needs_free :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      gs_seq_credit_take_i |-> gs_run && (credit_q != '0));
+
+  a_gs_take_exclusive :
+  assert property (@(posedge clk_i) disable iff (checks_off) !(gs_take && step_take));
 
   // Credit conservation: every credit is free, held by the open step, or held
   // by a step whose step_end read was granted and whose entry has not yet left
@@ -109,8 +126,9 @@ module iv_access_seq_checker
       committed_q <= '0;
       open_ref_q  <= 1'b0;
     end else begin
-      committed_q <= committed_q + (CreditW + 2)'(end_granted) - (CreditW + 2)'(wq_seq_credit_i);
-      open_ref_q  <= first_loaded || (open_ref && !end_granted);
+      committed_q <= committed_q + (CreditW + 2)'(end_granted) + (CreditW + 2)'(gs_take) -
+          (CreditW + 2)'(wq_seq_credit_i);
+      open_ref_q <= first_loaded || (open_ref && !end_granted);
     end
   end
 
@@ -204,7 +222,23 @@ module iv_access_seq_checker
   a_context_has_steps :
   assert property (@(posedge clk_i) disable iff (checks_off)
       ctx_accept |-> (sched_seq_ctx_i.next_step < sched_seq_ctx_i.info.nsteps) &&
-      (sched_seq_ctx_i.info.exe inside {EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY, EXE_DOT}));
+      (sched_seq_ctx_i.info.exe inside {EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY, EXE_DOT,
+                                       EXE_GATHER, EXE_SCATTER}));
+
+  // Hand-over: no read of the sequencer's own for a gather/scatter context;
+  // start only for a current gather/scatter context; done only while it runs.
+  a_gs_no_own_read :
+  assert property (@(posedge clk_i) disable iff (checks_off) rd_load |-> !cur_is_gs);
+
+  a_gs_start_current :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      seq_gs_start_o |-> cur_valid_q && cur_is_gs);
+
+  a_gs_done_while_run :
+  assert property (@(posedge clk_i) disable iff (checks_off) gs_seq_done_i |-> gs_run);
+
+  a_gs_leave_on_done :
+  assert property (@(posedge clk_i) disable iff (checks_off) gs_seq_done_i |-> cur_leave);
 
   // A report that says all steps were issued follows the load of the read
   // that ends the command's last step, and only that.
@@ -215,12 +249,12 @@ module iv_access_seq_checker
     if (!rst_ni) begin
       last_issue_q <= 1'b0;
     end else begin
-      last_issue_q <= rd_load && rd_req.tag.last && rd_req.tag.step_end;
+      last_issue_q <= (rd_load && rd_req.tag.last && rd_req.tag.step_end) || gs_all_issued;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    last_issue_chan_q <= rd_req.tag.chan;
+    last_issue_chan_q <= gs_all_issued ? seq_obs_chan_o : rd_req.tag.chan;
   end
 
   a_all_issued_report :
@@ -406,5 +440,12 @@ bind iv_access_seq iv_access_seq_checker #(
     .pre_drop             (pre_drop),
     .ctx_direct           (ctx_direct),
     .req_load_en          (req_load_en),
-    .abort_chan           (abort_chan)
+    .abort_chan           (abort_chan),
+    .cur_is_gs            (cur_is_gs),
+    .gs_run               (gs_run),
+    .gs_take              (gs_take),
+    .gs_all_issued        (gs_all_issued),
+    .seq_gs_start_o       (seq_gs_start_o),
+    .gs_seq_credit_take_i (gs_seq_credit_take_i),
+    .gs_seq_done_i        (gs_seq_done_i)
 );

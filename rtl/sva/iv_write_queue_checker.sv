@@ -7,6 +7,9 @@ module iv_write_queue_checker
     input logic                                  rst_ni,
     input logic                                  dp_wq_valid_i,
     input wq_entry_t                             dp_wq_entry_i,
+    input logic                                  gs_wq_valid_i,
+    input wq_entry_t                             gs_wq_entry_i,
+    input logic                                  wq_gs_ready_o,
     input logic                                  wq_arb_valid_o,
     input pool_req_t                             wq_arb_req_o,
     input logic                                  arb_wq_grant_i,
@@ -16,6 +19,10 @@ module iv_write_queue_checker
     input logic                                  wq_sched_retire_aborted_o,
     input logic                                  wq_sched_write_valid_o,
     input logic      [                ChanW-1:0] wq_sched_write_chan_o,
+    input logic      [                StepW-1:0] wq_sched_write_inc_o,
+    input logic                                  wq_sched_flag_valid_o,
+    input logic      [                ChanW-1:0] wq_sched_flag_chan_o,
+    input logic      [                FlagW-1:0] wq_sched_flags_o,
     input logic                                  head_valid_q,
     input logic      [$clog2(WqDepth + 1) - 1:0] body_count_q
 );
@@ -47,19 +54,26 @@ module iv_write_queue_checker
   localparam int unsigned RefDepth = 2 * WqDepth;
   localparam int unsigned RefPtrW = $clog2(RefDepth);
 
-  wq_entry_t               ref_slot_q   [RefDepth];
+  wq_entry_t               ref_slot_q     [RefDepth];
   logic      [RefPtrW-1:0] ref_rd_ptr_q;
   logic      [RefPtrW-1:0] ref_wr_ptr_q;
   logic      [  RefPtrW:0] ref_count_q;
   wq_entry_t               ref_head;
   logic                    ref_pop;
+  // The entry pushed this cycle: the datapath's, else an accepted one of the
+  // gather/scatter unit.
+  logic                    ref_push;
+  wq_entry_t               ref_push_entry;
 
-  assign ref_head = ref_slot_q[ref_rd_ptr_q];
-  assign ref_pop  = (ref_count_q != '0) && (!ref_head.write || arb_wq_grant_i);
+  assign ref_push       = dp_wq_valid_i || (gs_wq_valid_i && wq_gs_ready_o);
+  assign ref_push_entry = dp_wq_valid_i ? dp_wq_entry_i : gs_wq_entry_i;
+
+  assign ref_head       = ref_slot_q[ref_rd_ptr_q];
+  assign ref_pop        = (ref_count_q != '0) && (!ref_head.write || arb_wq_grant_i);
 
   always_ff @(posedge clk_i) begin
-    if (dp_wq_valid_i) begin
-      ref_slot_q[ref_wr_ptr_q] <= dp_wq_entry_i;
+    if (ref_push) begin
+      ref_slot_q[ref_wr_ptr_q] <= ref_push_entry;
     end
   end
 
@@ -70,13 +84,13 @@ module iv_write_queue_checker
       ref_count_q  <= '0;
     end else begin
       ref_rd_ptr_q <= ref_rd_ptr_q + RefPtrW'(ref_pop);
-      ref_wr_ptr_q <= ref_wr_ptr_q + RefPtrW'(dp_wq_valid_i);
-      ref_count_q  <= ref_count_q + (RefPtrW + 1)'(dp_wq_valid_i) - (RefPtrW + 1)'(ref_pop);
+      ref_wr_ptr_q <= ref_wr_ptr_q + RefPtrW'(ref_push);
+      ref_count_q  <= ref_count_q + (RefPtrW + 1)'(ref_push) - (RefPtrW + 1)'(ref_pop);
     end
   end
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (checks_off) dp_wq_valid_i |-> (wq_level < ($clog2(
+  assert property (@(posedge clk_i) disable iff (checks_off) ref_push |-> (wq_level < ($clog2(
       WqDepth + 1
   ))'(WqDepth)));
 
@@ -123,7 +137,21 @@ module iv_write_queue_checker
 
   a_write_chan :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      wq_sched_write_valid_o |-> (wq_sched_write_chan_o == ref_head.chan));
+      wq_sched_write_valid_o |-> (wq_sched_write_chan_o == ref_head.chan) &&
+      (wq_sched_write_inc_o == ref_head.wr_inc));
+
+  a_flag_event :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_flag_valid_o == (ref_pop && (ref_head.flags != '0)));
+
+  a_flag_fields :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_flag_valid_o |-> (wq_sched_flag_chan_o == ref_head.chan) &&
+      (wq_sched_flags_o == ref_head.flags));
+
+  // The datapath never waits: the second input is refused only while it pushes.
+  a_gs_ready :
+  assert property (@(posedge clk_i) disable iff (checks_off) wq_gs_ready_o == !dp_wq_valid_i);
 
   c_wq_full :
   cover property (@(posedge clk_i) disable iff (checks_off) wq_level == ($clog2(
@@ -141,7 +169,10 @@ module iv_write_queue_checker
       wq_sched_retire_valid_o && wq_sched_retire_aborted_o);
 
   c_wq_push_pop :
-  cover property (@(posedge clk_i) disable iff (checks_off) dp_wq_valid_i && wq_seq_credit_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) ref_push && wq_seq_credit_o);
+
+  c_wq_gs_waits :
+  cover property (@(posedge clk_i) disable iff (checks_off) gs_wq_valid_i && dp_wq_valid_i);
 
 endmodule
 
@@ -150,6 +181,9 @@ bind iv_write_queue iv_write_queue_checker u_iv_write_queue_checker (
     .rst_ni                   (rst_ni),
     .dp_wq_valid_i            (dp_wq_valid_i),
     .dp_wq_entry_i            (dp_wq_entry_i),
+    .gs_wq_valid_i            (gs_wq_valid_i),
+    .gs_wq_entry_i            (gs_wq_entry_i),
+    .wq_gs_ready_o            (wq_gs_ready_o),
     .wq_arb_valid_o           (wq_arb_valid_o),
     .wq_arb_req_o             (wq_arb_req_o),
     .arb_wq_grant_i           (arb_wq_grant_i),
@@ -159,6 +193,10 @@ bind iv_write_queue iv_write_queue_checker u_iv_write_queue_checker (
     .wq_sched_retire_aborted_o(wq_sched_retire_aborted_o),
     .wq_sched_write_valid_o   (wq_sched_write_valid_o),
     .wq_sched_write_chan_o    (wq_sched_write_chan_o),
+    .wq_sched_write_inc_o     (wq_sched_write_inc_o),
+    .wq_sched_flag_valid_o    (wq_sched_flag_valid_o),
+    .wq_sched_flag_chan_o     (wq_sched_flag_chan_o),
+    .wq_sched_flags_o         (wq_sched_flags_o),
     .head_valid_q             (head_valid_q),
     .body_count_q             (body_count_q)
 );
