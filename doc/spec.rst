@@ -235,8 +235,9 @@ uncorrectable gather or scatter read               index, source or merge word: 
                                                    WRITTEN counts registers (gather) or elements
                                                    (scatter)
 correctable error, any pool read                   corrected, written back by the fix queue, counted
-correctable error in a FIFO head                   corrected, written back into its FIFO slot in the
-                                                   next cycle (unless popped or flushed); not counted
+correctable error in a FIFO entry                  corrected when the entry reaches the head, written
+                                                   back into its slot in the next cycle (unless popped
+                                                   or flushed), counted once in FIFO_CORR
 TMR disagreement                                   voted away, repaired next cycle, counted
 Wishbone: SEL not all ones, unmapped or            ERR_O, no side effect
 misaligned address, write to a read-only
@@ -318,6 +319,8 @@ offset  register           type  fields
                                  [1] TMR (a voter disagreement); [2] FIX_DROP
 0x58    FAULT_IRQ_ENABLE   RW    same bits; reset value 0x1
 0x60    INIT_STATUS        RO    [0] DONE (pool zeroized)
+0x68    FIFO_CORR          RO    [31:0] command FIFO entries corrected at the head
+                                 (one per entry with a correctable error in either half)
 ======  =================  ====  ======================================================
 
 Counters saturate at all ones. Source codes in ECC_LAST: 0 init, 1 fix,

@@ -28,6 +28,12 @@ def sim_sources():
     return file_list("iron_vector_sim.f")
 
 
+def build_dir(name):
+    """Build folder of run `name`; IV_BUILD_ROOT lets parallel runs of the same
+    test use separate folders."""
+    return Path(os.environ.get("IV_BUILD_ROOT", ROOT / "build")) / name
+
+
 def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         build_args=(), plusargs=(), testcase=None, test_dir=None):
     """Build `toplevel` from `sources` and run the cocotb module `test_module`.
@@ -35,15 +41,14 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     `test_module` is importable from `test_dir` (default: tests/unit).
     Raises (through the cocotb runner) when any cocotb test fails.
     """
-    # IV_BUILD_ROOT lets parallel runs of the same test use separate folders.
-    build_dir = Path(os.environ.get("IV_BUILD_ROOT", ROOT / "build")) / name
+    folder = build_dir(name)
     module_dir = Path(test_dir) if test_dir else TESTS / "unit"
     runner = get_runner("verilator")
     runner.build(
         sources=[str(s) for s in sources],
         hdl_toplevel=toplevel,
         parameters=parameters or {},
-        build_dir=str(build_dir),
+        build_dir=str(folder),
         build_args=[
             "--assert",
             "--x-assign", "unique",
@@ -69,8 +74,8 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        test_dir=str(build_dir),
+        build_dir=str(folder),
+        test_dir=str(folder),
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],

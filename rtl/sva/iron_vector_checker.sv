@@ -16,6 +16,7 @@ module iron_vector_checker
     input logic                        grant_valid,
     input logic         [RegAddrW-1:0] grant_addr,
     input logic         [   ChanW-1:0] grant_chan,
+    input opnd_e                       grant_opnd,
     input logic                        seq_obs_valid,
     input logic         [   ChanW-1:0] seq_obs_chan,
     input logic                        wq_sched_write_valid,
@@ -55,6 +56,21 @@ module iron_vector_checker
     return in_range(ranges.vd, addr) || in_range(ranges.vs1, addr) || in_range(ranges.vs2, addr);
   endfunction
 
+  // A command read lies in the range of the operand its tag names: VS1 the
+  // first source (gather: the s-element source), VS2 the second source or
+  // the index vector, VD the destination (tail or scatter merge read).
+  function automatic logic in_operand(input cmd_ranges_t ranges, input opnd_e opnd,
+                                      input logic [RegAddrW-1:0] addr);
+    logic hit;
+    unique case (opnd)
+      OPND_VS1: hit = in_range(ranges.vs1, addr);
+      OPND_VS2: hit = in_range(ranges.vs2, addr);
+      OPND_VD:  hit = in_range(ranges.vd, addr);
+      default:  hit = 1'b0;
+    endcase
+    return hit;
+  endfunction
+
   // Command reads and write-queue writes against the running commands.
   logic cmd_read_outside;
   logic wq_write_outside;
@@ -62,7 +78,7 @@ module iron_vector_checker
   logic cmd_read_grant;
   logic wq_write_grant;
 
-  assign cmd_read_grant = arb_src_grant[SRC_CMD];
+  assign cmd_read_grant = arb_src_grant[SRC_CMD] || arb_src_grant[SRC_GS];
   assign wq_write_grant = arb_src_grant[SRC_WQ] && wq_sched_write_valid;
 
   always_comb begin
@@ -71,7 +87,8 @@ module iron_vector_checker
     wq_write_foreign = 1'b0;
     for (int chan = 0; chan < CHANNELS; chan++) begin
       if (cmd_read_grant && (32'(grant_chan) == chan)) begin
-        cmd_read_outside = !sched_chk_active[chan] || !in_any(sched_chk_ranges[chan], grant_addr);
+        cmd_read_outside = !sched_chk_active[chan] ||
+            !in_operand(sched_chk_ranges[chan], grant_opnd, grant_addr);
       end
       if (wq_write_grant && (32'(wq_sched_write_chan) == chan)) begin
         wq_write_outside = !sched_chk_active[chan] ||
@@ -166,7 +183,8 @@ module iron_vector_checker
 
   a_zeroize_first :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      !init_done |-> !(arb_src_grant[SRC_CMD] || arb_src_grant[SRC_BUS] || arb_src_grant[SRC_WQ]));
+      !init_done |-> !(arb_src_grant[SRC_CMD] || arb_src_grant[SRC_GS] || arb_src_grant[SRC_BUS] ||
+                       arb_src_grant[SRC_WQ]));
 
   c_scrub_waits :
   cover property (@(posedge clk_i) disable iff (reset_active) scrub_waiting);
@@ -207,6 +225,7 @@ bind iron_vector iron_vector_checker #(
     .grant_valid          (arb_pool_grant.valid),
     .grant_addr           (arb_pool_grant.addr),
     .grant_chan           (arb_pool_grant.tag.chan),
+    .grant_opnd           (arb_pool_grant.tag.opnd),
     .seq_obs_valid        (seq_obs_valid),
     .seq_obs_chan         (seq_obs_chan),
     .wq_sched_write_valid (wq_sched_write_valid),

@@ -1,5 +1,6 @@
 // Port arbiter invariants. The arbiter is combinational and has no clock, so
-// these are deferred immediate assertions, evaluated once the inputs settle.
+// these are deferred immediate assertions, evaluated once the inputs settle;
+// they compare outputs with inputs only, so they need no reset-seen guard.
 module iv_port_arb_checker
   import iv_pkg::*;
 (
@@ -11,7 +12,8 @@ module iv_port_arb_checker
 );
 
   localparam logic [NumSrc-1:0] InitMask = NumSrc'(1) << SRC_INIT;
-  localparam logic [NumSrc-1:0] UserMask = (NumSrc'(1) << SRC_CMD) | (NumSrc'(1) << SRC_BUS);
+  localparam logic [NumSrc-1:0] UserMask = (NumSrc'(1) << SRC_CMD) | (NumSrc'(1) << SRC_GS) |
+      (NumSrc'(1) << SRC_BUS);
 
   logic      [NumSrc-1:0] eligible;
   logic      [NumSrc-1:0] expected_grant;

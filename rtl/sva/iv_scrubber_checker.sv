@@ -27,7 +27,21 @@ module iv_scrubber_checker
   // asynchronous reset net itself.
   logic reset_active;
 
-  assign reset_active = !rst_ni;
+  // Checks run once a reset has been seen: the asynchronous reset loads the
+  // key, and a random initial value that looks armed is 1 in 2^32, so random
+  // state before the first reset cannot fire an assertion.
+  localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
+  logic [31:0] arm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q <= ArmKey;
+    end else begin
+      arm_q <= arm_q;
+    end
+  end
+
+  assign reset_active = !rst_ni || (arm_q != ArmKey);
 
   // Only the fix queue (at most FixDepth entries) ranks above a scrub read
   // once zeroize is over; 8 cycles is the specification's bound.

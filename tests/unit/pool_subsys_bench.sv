@@ -44,6 +44,10 @@ module pool_subsys_bench
   assign src_arb_req[SRC_BUS] = fe_arb_req_i;
   assign src_arb_valid[SRC_CMD] = seq_arb_valid_i;
   assign src_arb_req[SRC_CMD] = seq_arb_req_i;
+  // Gather/scatter reads rank with command reads; the bench drives the
+  // sequencer's requester only.
+  assign src_arb_valid[SRC_GS] = 1'b0;
+  assign src_arb_req[SRC_GS] = '0;
 
   iv_zeroize #(
       .NREG(NREG)

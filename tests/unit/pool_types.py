@@ -8,9 +8,9 @@ CODE_W = 72
 DATA_W = 64
 
 # src_e, in fixed priority order.
-SRC_INIT, SRC_FIX, SRC_SCRUB, SRC_WQ, SRC_BUS, SRC_CMD = range(6)
-NUM_SRC = 6
-SRC_NAMES = ("init", "fix", "scrub", "wq", "bus", "cmd")
+SRC_INIT, SRC_FIX, SRC_SCRUB, SRC_WQ, SRC_BUS, SRC_CMD, SRC_GS = range(7)
+NUM_SRC = 7
+SRC_NAMES = ("init", "fix", "scrub", "wq", "bus", "cmd", "gs")
 
 
 class PackedStruct:

@@ -13,7 +13,7 @@ RTL = iv_runner.ROOT / "rtl"
 def cocotb_tests_run(build_name):
     """Number of cocotb tests in the run's results: a filter that matched
     nothing must not pass as an empty success."""
-    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
+    results = sorted(iv_runner.build_dir(build_name).glob("*.result.xml"),
                      key=lambda path: path.stat().st_mtime)
     assert results, f"no cocotb results in build/{build_name}"
     return results[-1].read_text().count("<testcase ")
