@@ -610,7 +610,10 @@ Progress (STATUS.PROGRESS) is a register index, as for the other operations.
 unit that needs it: for gather the destination register holding the first
 element that uses the word (a poisoned tail read: the last register); for
 scatter the run open when the walk reaches the first element of a poisoned
-index or source word, or the run whose merge read was poisoned. That write
+index word (its indices are unknown), the run that holds the first element of
+a poisoned source word (an open run that this element ends is still written),
+or the run whose merge read was poisoned; a poisoned source word aborts the
+command even when all its elements are out of range. That write
 unit becomes the marker entry ``{write 0, last 1, aborted 1}``, the unit
 reports the abort to the scheduler and issues nothing more for the command;
 entries it had already committed after it leave without a write and without

@@ -1,8 +1,10 @@
 """Reference model of iron-vector, written from the specification alone.
 
-Pure functions for the command format, operand ranges, start checks and the
-results of one command, plus Engine: the whole block as the bus sees it.
+Pure functions for the command format, operand ranges, start checks, the
+results of one command and the write units and port slots of gather and
+scatter, plus Engine: the whole block as the bus sees it.
 """
+import random
 from collections import deque
 from dataclasses import dataclass, fields as dc_fields
 
@@ -280,7 +282,9 @@ def run_command(cmd, pool, poisoned=frozenset()):
 
     `poisoned` holds register addresses whose stored word is uncorrectable: a
     step that reads one aborts the command, and nothing from that step on is
-    written.
+    written. GATHER and SCATTER follow gs_trace(): the cut is the write unit
+    that needs the first poisoned index, source or merge word, and flags and
+    WRITTEN come from the write units before it.
     """
     fields = decode(cmd)
     ew = fields.ew
@@ -342,43 +346,316 @@ def run_command(cmd, pool, poisoned=frozenset()):
         assert -(1 << 47) <= total < (1 << 47), "48-bit accumulator bound"
         return Outcome([(fields.vd_head, total & WORD_MASK)], 0, False, 1)
 
-    if fields.opcode == OP_GATHER:
-        nregs = _regs_for(fields.count, ew)
-        flags = 0
-        writes = []
-        for step in range(nregs):
-            word = pool[fields.vd_head + step]
-            for lane in range(per_reg):
-                index = step * per_reg + lane
-                if index >= fields.count:
-                    break
-                src_index = get_element(pool, fields.vs2_head, index, INDEX_BITS)
-                if src_index < fields.scalar:
-                    value = get_element(pool, fields.vs1_head, src_index, ew)
-                else:
-                    value = 0
-                    flags |= FLAG_GATHER_OOR
-                word = set_lane(word, lane, ew, value)
-            writes.append((fields.vd_head + step, word))
-        return Outcome(writes, flags, False, nregs)
-
-    if fields.opcode == OP_SCATTER:
-        flags = 0
-        image = {}
-        written = 0
-        for index in range(fields.count):
-            dst_index = get_element(pool, fields.vs2_head, index, INDEX_BITS)
-            if dst_index >= fields.scalar:
-                flags |= FLAG_SCATTER_OOR
-                continue
-            addr = fields.vd_head + dst_index // per_reg
-            word = image.get(addr, pool[addr])
-            image[addr] = set_lane(word, dst_index % per_reg, ew,
-                                   get_element(pool, fields.vs1_head, index, ew))
-            written += 1
-        return Outcome(sorted(image.items()), flags, False, written)
+    if fields.opcode in (OP_GATHER, OP_SCATTER):
+        trace = gs_trace(fields, pool, poisoned)
+        return Outcome([(entry.addr, entry.word) for entry in trace.entries if entry.write],
+                       trace.flags, trace.aborted, trace.written)
 
     raise ValueError(f"opcode {fields.opcode} has no execution")
+
+
+# ---------------------------------------------------------------------------
+# Gather and scatter: write units, entries, port slots
+# ---------------------------------------------------------------------------
+INDEX_LANES = VLEN // INDEX_BITS   # indices per index word
+WQ_DEPTH = 8                       # write queue entries (one credit each)
+GS_FWD_RUNS = WQ_DEPTH - 1         # write units whose words a merge read forwards
+GS_IDLE_CYCLES = 24                # port idle cycles a lone gather/scatter may add
+
+
+@dataclass
+class GsEntry:
+    """One write-queue entry of a gather or scatter, in commit order.
+
+    addr is the destination register (None for an entry without a write);
+    wr_inc is what the entry adds to WRITTEN when written (gather 1, scatter
+    the elements it covers); first and end are the elements it covers. The
+    abort marker is {write False, last True, aborted True} and counts nothing.
+    """
+    addr: object
+    word: int
+    write: bool
+    wr_inc: int
+    flags: int
+    last: bool
+    aborted: bool
+    first: int
+    end: int
+
+
+@dataclass
+class GsSlots:
+    """Port slots of one gather or scatter run alone on the engine."""
+    index_reads: int = 0
+    source_reads: int = 0
+    dest_reads: int = 0
+    writes: int = 0
+
+    @property
+    def total(self):
+        return self.index_reads + self.source_reads + self.dest_reads + self.writes
+
+
+@dataclass
+class GsTrace:
+    """Entries of a gather or scatter and what they add up to.
+
+    slots counts the reads and writes of the whole command and is None when
+    the command aborted (how far reads run ahead of an abort is timing).
+    source_addrs and dest_addrs list the source and destination (tail or
+    merge) reads in walk order, without poison; forwarded counts the scatter
+    merge bases taken from the forwarding window.
+    """
+    entries: list
+    flags: int
+    aborted: bool
+    written: int
+    slots: object
+    source_addrs: list
+    dest_addrs: list
+    forwarded: int
+
+
+def gs_index(pool, head, element):
+    """Unsigned 16-bit index `element` of the index vector at `head`."""
+    return get_element(pool, head, element, INDEX_BITS)
+
+
+def _gs_marker(element):
+    return GsEntry(None, 0, False, 0, 0, True, True, element, element)
+
+
+def _gather_trace(fields, pool, poisoned):
+    lanes = fields.lanes
+    count = fields.count
+    limit = fields.scalar
+    nregs = _regs_for(count, fields.ew)
+    entries, source_addrs, dest_addrs = [], [], []
+    previous_source = None
+    aborted = False
+    for reg in range(nregs):
+        first, end = reg * lanes, min(reg * lanes + lanes, count)
+        dest = fields.vd_head + reg
+        partial = end - first < lanes
+        # A partial last register keeps its old lanes past the count.
+        word = pool[dest] if partial else 0
+        flags = 0
+        poisoned_unit = False
+        for element in range(first, end):
+            if fields.vs2_head + element // INDEX_LANES in poisoned:
+                poisoned_unit = True
+                break
+            index = gs_index(pool, fields.vs2_head, element)
+            if index >= limit:
+                flags |= FLAG_GATHER_OOR
+                value = 0
+            else:
+                source = fields.vs1_head + index // lanes
+                # One read per change of source word along the walk; an
+                # out-of-range element neither reads nor breaks the sequence.
+                if source != previous_source:
+                    source_addrs.append(source)
+                    previous_source = source
+                if source in poisoned:
+                    poisoned_unit = True
+                    break
+                value = get_element(pool, fields.vs1_head, index, fields.ew)
+            word = set_lane(word, element - first, fields.ew, value)
+        if partial:
+            dest_addrs.append(dest)
+            if dest in poisoned:
+                poisoned_unit = True
+        if poisoned_unit:
+            entries.append(_gs_marker(first))
+            aborted = True
+            break
+        entries.append(GsEntry(dest, word, True, 1, flags, reg == nregs - 1, False, first, end))
+    return _gs_finish(entries, aborted, fields.count, source_addrs, dest_addrs, 0)
+
+
+def _scatter_trace(fields, pool, poisoned):
+    lanes = fields.lanes
+    count = fields.count
+    limit = fields.scalar
+    full_mask = (1 << lanes) - 1
+    entries, source_addrs, dest_addrs = [], [], []
+    image = {}                   # words this command has written so far
+    live_poison = set(poisoned)  # a word written by the command is clean again
+    window = deque(maxlen=GS_FWD_RUNS)
+    forwarded = 0
+    entry_first = 0
+    entry_flags = 0
+    run_addr = None
+    run_word = 0
+    run_mask = 0
+    aborted = False
+
+    def close_run(end):
+        """Commit the open run as a write unit; False if its merge read is poisoned."""
+        nonlocal forwarded
+        if run_mask == full_mask:
+            base = 0
+        elif run_addr in window:
+            base = image[run_addr]
+            forwarded += 1
+        else:
+            dest_addrs.append(run_addr)
+            if run_addr in live_poison:
+                return False
+            base = image.get(run_addr, pool[run_addr])
+        word = base
+        for lane in range(lanes):
+            if run_mask >> lane & 1:
+                word = set_lane(word, lane, fields.ew,
+                                (run_word >> (lane * fields.ew)) & ((1 << fields.ew) - 1))
+        entries.append(GsEntry(run_addr, word, True, end - entry_first, entry_flags,
+                               end == count, False, entry_first, end))
+        image[run_addr] = word
+        live_poison.discard(run_addr)
+        window.append(run_addr)
+        return True
+
+    for element in range(count):
+        if element % lanes == 0:
+            source_addrs.append(fields.vs1_head + element // lanes)
+        # The walk reaching the first element of a poisoned index word poisons
+        # the run open at that point (the index is unknown). A poisoned source
+        # word poisons the run that holds its first element: an open run that
+        # this element ends is still written.
+        if element % INDEX_LANES == 0 and fields.vs2_head + element // INDEX_LANES in poisoned:
+            aborted = True
+            break
+        index = gs_index(pool, fields.vs2_head, element)
+        if element % lanes == 0 and fields.vs1_head + element // lanes in poisoned:
+            addr = fields.vd_head + index // lanes
+            if index < limit and run_addr is not None and addr != run_addr:
+                if close_run(element):
+                    entry_first, entry_flags = element, 0
+            aborted = True
+            break
+        if index >= limit:
+            entry_flags |= FLAG_SCATTER_OOR
+            continue
+        addr = fields.vd_head + index // lanes
+        if run_addr is not None and addr != run_addr:
+            if not close_run(element):
+                aborted = True
+                break
+            entry_first, entry_flags = element, 0
+            run_addr = None
+        if run_addr is None:
+            run_addr, run_word, run_mask = addr, 0, 0
+        lane = index % lanes
+        run_word = set_lane(run_word, lane, fields.ew,
+                            get_element(pool, fields.vs1_head, element, fields.ew))
+        run_mask |= 1 << lane
+    else:
+        if run_addr is not None:
+            if not close_run(count):
+                aborted = True
+        else:
+            # No run holds the elements since the last entry (every element
+            # out of range): an entry without a write ends the command.
+            entries.append(GsEntry(None, 0, False, count - entry_first, entry_flags, True,
+                                   False, entry_first, count))
+    if aborted:
+        entries.append(_gs_marker(entry_first))
+    return _gs_finish(entries, aborted, count, source_addrs, dest_addrs, forwarded)
+
+
+def _gs_finish(entries, aborted, count, source_addrs, dest_addrs, forwarded):
+    done = [entry for entry in entries if not entry.aborted]
+    flags = 0
+    for entry in done:
+        flags |= entry.flags
+    written = sum(entry.wr_inc for entry in done if entry.write)
+    slots = None
+    if not aborted:
+        slots = GsSlots(index_reads=-(-count // INDEX_LANES),
+                        source_reads=len(source_addrs),
+                        dest_reads=len(dest_addrs),
+                        writes=sum(1 for entry in entries if entry.write))
+    return GsTrace(entries, flags, aborted, written, slots, source_addrs, dest_addrs, forwarded)
+
+
+def gs_trace(cmd, pool, poisoned=frozenset()):
+    """Entries, flags, WRITTEN and slots of a GATHER or SCATTER run alone.
+
+    `pool` is the pool at the command's start (not modified); `poisoned` the
+    registers whose stored word is uncorrectable. Entries after the abort
+    marker (committed ahead, leaving without a write) are timing and not listed.
+    """
+    fields = decode(cmd)
+    if fields.opcode not in (OP_GATHER, OP_SCATTER):
+        raise ValueError(f"opcode {fields.opcode} is not a gather or scatter")
+    if fields.count == 0:
+        return GsTrace([], 0, False, 0, GsSlots(), [], [], 0)
+    if fields.opcode == OP_GATHER:
+        return _gather_trace(fields, pool, frozenset(poisoned))
+    return _scatter_trace(fields, pool, frozenset(poisoned))
+
+
+def gs_slot_count(cmd, pool):
+    """The specification's S of a gather or scatter alone on the engine (GsSlots)."""
+    return gs_trace(cmd, pool).slots
+
+
+# Worst-case port slots of one register (gather: destination, scatter:
+# source), keyed by (opcode, ew16), from the specification's slice paragraph.
+GS_WORST_SLOTS = {(OP_GATHER, 1): 1 + 4 + 1 + 1, (OP_GATHER, 0): 2 + 8 + 1 + 1,
+                  (OP_SCATTER, 1): 1 + 1 + 4 + 4, (OP_SCATTER, 0): 1 + 2 + 8 + 8}
+GS_SLICE_FACTOR = 3
+
+
+def gs_slice_budget(cmd, slice_steps=16):
+    """Port slots of one gather or scatter slice: max(3 x SLICE, W)."""
+    fields = decode(cmd)
+    return max(GS_SLICE_FACTOR * slice_steps, GS_WORST_SLOTS[(fields.opcode, fields.ew16)])
+
+
+def gs_cycle_bound(cmd, pool, scrub_interval=64):
+    """Cycles from the CMD_HI acknowledge to DONE: S + ceil(S / interval) + 24."""
+    total = gs_slot_count(cmd, pool).total
+    return total + -(-total // scrub_interval) + GS_IDLE_CYCLES
+
+
+# Index vectors for tests (lists of unsigned 16-bit indices).
+def gs_indices_identity(count):
+    return [element & 0xFFFF for element in range(count)]
+
+
+def gs_indices_random(count, limit, seed):
+    """`count` indices uniform in [0, limit), from a fixed seed."""
+    rng = random.Random(seed)
+    return [rng.randrange(limit) for _ in range(count)]
+
+
+def gs_indices_all_equal(count, value):
+    return [value & 0xFFFF] * count
+
+
+def gs_indices_on_words(word_sequence, lanes, first_lane=0):
+    """Element i hits word word_sequence[i], lanes in turn from first_lane."""
+    return [(word * lanes + (first_lane + element) % lanes) & 0xFFFF
+            for element, word in enumerate(word_sequence)]
+
+
+def gs_indices_two_words(count, lanes, first_word=0, second_word=1):
+    """Elements alternate between two words (a scatter run per element)."""
+    words_hit = [first_word if element % 2 == 0 else second_word for element in range(count)]
+    return [(word * lanes + (element // 2) % lanes) & 0xFFFF
+            for element, word in enumerate(words_hit)]
+
+
+def gs_index_words(indices):
+    """Index vector -> index register words (four 16-bit indices a word)."""
+    return pack_elements(list(indices), INDEX_BITS)
+
+
+def gs_load(pool, head, values, elem_bits):
+    """Store `values` as a group at `head` of a pool list (in place)."""
+    for offset, word in enumerate(pack_elements(list(values), elem_bits)):
+        pool[head + offset] = word
 
 
 def execute(cmd, pool):
@@ -406,13 +683,16 @@ G_ID, G_PARAMS, G_SCRUB_CTRL, G_SCRUB_STATUS = 0x00, 0x08, 0x10, 0x18
 G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST = 0x20, 0x28, 0x30, 0x38
 G_FIX_STATUS, G_TMR_MISMATCH = 0x40, 0x48
 G_FAULT_IRQ_STATUS, G_FAULT_IRQ_ENABLE, G_INIT_STATUS = 0x50, 0x58, 0x60
+G_FIFO_CORR = 0x68
 GLOBAL_READ_ONLY = (G_ID, G_PARAMS, G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR,
                     G_ECC_UNCORR, G_ECC_LAST, G_FIX_STATUS, G_TMR_MISMATCH,
-                    G_INIT_STATUS)
-GLOBAL_LAST = G_INIT_STATUS
+                    G_INIT_STATUS, G_FIFO_CORR)
+GLOBAL_LAST = G_FIFO_CORR
 # Global registers whose value depends on scrub timing or on injected upsets.
 GLOBAL_FAULT_REGS = (G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST,
-                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_IRQ_STATUS)
+                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_IRQ_STATUS, G_FIFO_CORR)
+COUNTER_MAX = 0xFFFF_FFFF
+WRITTEN_MASK = 0x1FFF
 
 CONTROL_RESUME, CONTROL_FLUSH, CONTROL_CLEAR_FLAGS = 1 << 0, 1 << 1, 1 << 2
 ID_VALUE = (0x0001_0000 << 32) | 0x4956_4543
@@ -447,11 +727,21 @@ class Retirement:
     writes: list
 
 
+class _FifoEntry(list):
+    """[cmd_word, ecc_err] of one queued command; corr_pending marks a planted
+    correctable error not yet counted (the entry has not reached the head)."""
+
+    def __init__(self, cmd_word, ecc_err=False):
+        super().__init__([cmd_word, ecc_err])
+        self.corr_pending = False
+
+
 class _Channel:
     def __init__(self, nreg):
         self.cmd_lo = 0
         self.cmd_hi = 0
-        self.fifo = deque()          # [cmd_word, ecc_err]
+        self.fifo = deque()          # _FifoEntry [cmd_word, ecc_err]
+        self.corr_moving = False     # a FIFO correction counted at a pop, not yet settled
         self.head_started = False
         self.halted = False
         self.tag = 0
@@ -490,6 +780,12 @@ class Engine:
 
     def __init__(self, channels=8, nreg=512, slice_steps=16, fifo_depth=4,
                  scrub_interval=64, gather_scatter_built=False):
+        # The parameter table of the specification: anything else stops elaboration.
+        if not (1 <= channels <= 8 and nreg in (256, 512, 1024) and 1 <= slice_steps <= 64
+                and fifo_depth in (2, 4, 8) and 16 <= scrub_interval <= 65535):
+            raise ValueError(f"unsupported parameters: channels={channels} nreg={nreg} "
+                             f"slice={slice_steps} fifo_depth={fifo_depth} "
+                             f"scrub_interval={scrub_interval}")
         self.channels = channels
         self.nreg = nreg
         self.slice_steps = slice_steps
@@ -507,6 +803,7 @@ class Engine:
         self.scrub_enable = 1
         self.fault_irq_enable = 0x1
         self.upsets_injected = False
+        self.fifo_corr = 0
         self.retirements = []
 
     def poison(self, reg):
@@ -521,6 +818,46 @@ class Engine:
     def fifo_ecc_error(self, chan, index=0):
         """The testbench made FIFO entry `index` of `chan` uncorrectable."""
         self.chan[chan].fifo[index][1] = True
+
+    def fifo_correctable(self, chan, index=0):
+        """The testbench planted a correctable upset in FIFO entry `index` of `chan`.
+
+        FIFO_CORR counts it when the entry reaches the head (at once for the
+        head); an entry behind the head counts once however often this is
+        called for it, and not at all if flushed first. Upsets planted in
+        both halves of one entry together are one call.
+        """
+        entry = self.chan[chan].fifo[index]
+        if index == 0:
+            self._count_fifo_corr()
+        else:
+            entry.corr_pending = True
+
+    def _count_fifo_corr(self):
+        self.fifo_corr = min(self.fifo_corr + 1, COUNTER_MAX)
+
+    def _head_arrived(self, chan):
+        """The channel's FIFO popped: a pending correction at the new head counts."""
+        ch = self.chan[chan]
+        if ch.fifo and ch.fifo[0].corr_pending:
+            ch.fifo[0].corr_pending = False
+            ch.corr_moving = True
+            self._count_fifo_corr()
+
+    def fifo_corr_settled(self):
+        """FIFO_CORR is determined: no channel that can still move holds a
+        pending correction or has just counted one at a pop."""
+        for ch in self.chan:
+            pending = any(entry.corr_pending for entry in ch.fifo)
+            if ch.quiescent():
+                ch.corr_moving = False
+            elif pending or ch.corr_moving:
+                return False
+        return True
+
+    def gs_cycle_bound(self, cmd):
+        """Cycle bound of a gather or scatter alone, on the current pool."""
+        return gs_cycle_bound(cmd, self.pool, self.scrub_interval)
 
     def _write_pool(self, reg, word):
         self.pool[reg] = word & WORD_MASK
@@ -566,6 +903,7 @@ class Engine:
         verdict, err = self.verdict(chan)
         fields = decode(cmd)
         ch.fifo.popleft()
+        self._head_arrived(chan)
         ch.head_started = False
         ch.retired = min(ch.retired + 1, 0xFFFF_FFFF)
         ch.tag = fields.tag
@@ -575,7 +913,8 @@ class Engine:
             outcome = run_command(fields, self.pool, frozenset(self.poisoned))
             for addr, word in outcome.writes:
                 self._write_pool(addr, word)
-            if outcome.flags:
+            # Only a flag that goes from clear to set raises IRQ_STATUS.FLAG.
+            if outcome.flags & ~ch.flags:
                 ch.irq_status |= IRQ_FLAG
             ch.flags |= outcome.flags
             if outcome.aborted:
@@ -587,7 +926,7 @@ class Engine:
         if result.kind == "error":
             ch.err_code = result.err
             ch.err_tag = result.tag
-            ch.err_written = result.written
+            ch.err_written = result.written & WRITTEN_MASK
             ch.irq_status |= IRQ_ERROR
             ch.halted = True
         else:
@@ -658,7 +997,7 @@ class Engine:
             if len(ch.fifo) >= self.fifo_depth:
                 return ("err", None)
             ch.cmd_hi = data
-            ch.fifo.append([(data << 64) | ch.cmd_lo, False])
+            ch.fifo.append(_FifoEntry((data << 64) | ch.cmd_lo))
         elif offset == IRQ_STATUS:
             ch.irq_status &= ~data & 0x7
         elif offset == IRQ_ENABLE:
@@ -742,6 +1081,9 @@ class Engine:
             return ("ack", 1, FULL_MASK)
         if offset == G_SCRUB_STATUS:
             return ("ack", 0, 0)
+        if offset == G_FIFO_CORR:
+            # Pool upsets do not move it; only planted FIFO upsets do.
+            return ("ack", self.fifo_corr, FULL_MASK if self.fifo_corr_settled() else 0)
         if offset in GLOBAL_FAULT_REGS:
             # Without injected upsets nothing is ever corrected, detected or
             # dropped; with them the counts depend on which reader came first.

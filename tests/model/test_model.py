@@ -1,5 +1,5 @@
-"""Known-answer tests of the reference model: small cases worked by hand, and
-dot product and axpy against NumPy."""
+"""Known-answer tests of the reference model: small cases worked by hand, dot
+product, axpy and gather against NumPy, scatter against an element-order loop."""
 import random
 import sys
 from pathlib import Path
@@ -284,3 +284,439 @@ def test_engine_reject_halt_resume_flush_and_full_fifo():
     eng.write(page(0, ivm.CONTROL), ivm.CONTROL_FLUSH)
     kind, value, mask = eng.expect_read(page(0, ivm.STATUS))
     assert value == ivm.ERR_RANGE << 4 | 7 << 24
+
+
+# ---------------------------------------------------------------------------
+# Gather and scatter, from the specification's gather/scatter unit section
+# ---------------------------------------------------------------------------
+VD, VS1, VS2 = 0, 100, 300
+
+
+def gs_cmd(opcode, ew16, count, scalar, vd=VD, vs1=VS1, vs2=VS2):
+    return cmd(opcode=opcode, ew16=ew16, vd_head=vd, vs1_head=vs1, vs2_head=vs2, count=count,
+               scalar=scalar)
+
+
+def random_pool(seed, nreg=NREG):
+    rng = random.Random(seed)
+    return [rng.getrandbits(64) for _ in range(nreg)]
+
+
+def apply(pool, writes):
+    after = list(pool)
+    for addr, word in writes:
+        after[addr] = word
+    return after
+
+
+def elements_of(pool, head, count, bits):
+    per_reg = 64 // bits
+    regs = -(-count // per_reg)
+    return np.array(ivm.unpack_elements(pool[head:head + regs], bits, count, signed=False),
+                    dtype=np.int64)
+
+
+@pytest.mark.parametrize("ew16", [0, 1])
+@pytest.mark.parametrize("seed", range(12))
+def test_gather_against_numpy(ew16, seed):
+    bits = 16 if ew16 else 8
+    lanes = 64 // bits
+    rng = random.Random(100 + seed + 50 * ew16)
+    count = rng.randint(1, 150)
+    limit = rng.choice([0, 1, rng.randint(1, 64 * lanes)])
+    pool = random_pool(seed)
+    indices = ivm.gs_indices_random(count, limit + limit // 4 + 2, seed)
+    if seed % 3 == 0:
+        indices[rng.randrange(count)] = limit & 0xFFFF        # equal to the source length
+        indices[rng.randrange(count)] = 0x8000 + rng.randrange(0x8000)  # unsigned, never negative
+    ivm.gs_load(pool, VS2, indices, 16)
+    command = gs_cmd(ivm.OP_GATHER, ew16, count, limit)
+    outcome = ivm.run_command(command, pool)
+    after = apply(pool, outcome.writes)
+    idx = np.array(indices, dtype=np.int64)
+    source = elements_of(pool, VS1, max(limit, 1), bits)
+    in_range = idx < limit
+    expected = np.where(in_range, source[np.where(in_range, idx, 0)], 0)
+    np.testing.assert_array_equal(elements_of(after, VD, count, bits), expected)
+    regs = -(-count // lanes)
+    assert [addr for addr, _ in outcome.writes] == list(range(VD, VD + regs))
+    # Lanes past the count in a partial last register keep their old value.
+    old_lanes = ivm.unpack_elements([pool[VD + regs - 1]], bits, signed=False)
+    new_lanes = ivm.unpack_elements([after[VD + regs - 1]], bits, signed=False)
+    tail = count - (regs - 1) * lanes
+    assert new_lanes[tail:] == old_lanes[tail:]
+    assert outcome.flags == (ivm.FLAG_GATHER_OOR if not in_range.all() else 0)
+    assert (outcome.aborted, outcome.written) == (False, regs)
+
+
+@pytest.mark.parametrize("ew16", [0, 1])
+@pytest.mark.parametrize("seed", range(12))
+def test_scatter_against_element_order_loop(ew16, seed):
+    bits = 16 if ew16 else 8
+    lanes = 64 // bits
+    rng = random.Random(200 + seed + 50 * ew16)
+    count = rng.randint(1, 150)
+    limit = rng.choice([0, 1, rng.randint(1, 64 * lanes)])
+    pool = random_pool(1000 + seed)
+    # Few distinct targets make duplicates, and so last-wins, common.
+    indices = ivm.gs_indices_random(count, max(2, limit // (1 + seed % 4)) + 2, seed)
+    if seed % 3 == 1:
+        indices[0] = 0xFFFF
+    ivm.gs_load(pool, VS2, indices, 16)
+    command = gs_cmd(ivm.OP_SCATTER, ew16, count, limit)
+    outcome = ivm.run_command(command, pool)
+    after = apply(pool, outcome.writes)
+    dest_regs = -(-limit // lanes)
+    dest = elements_of(pool, VD, dest_regs * lanes, bits) if dest_regs else np.zeros(0, np.int64)
+    source = elements_of(pool, VS1, count, bits)
+    skipped = False
+    for element in range(count):  # element order: the last one wins
+        if indices[element] < limit:
+            dest[indices[element]] = source[element]
+        else:
+            skipped = True
+    if dest_regs:
+        np.testing.assert_array_equal(elements_of(after, VD, dest_regs * lanes, bits), dest)
+    # Nothing outside the destination group changes.
+    assert after[:VD] == pool[:VD] and after[VD + dest_regs:] == pool[VD + dest_regs:]
+    assert outcome.flags == (ivm.FLAG_SCATTER_OOR if skipped else 0)
+    any_hit = any(index < limit for index in indices)
+    assert (outcome.aborted, outcome.written) == (False, count if any_hit else 0)
+
+
+def test_gather_scatter_limit_zero_and_count_zero():
+    pool = random_pool(5)
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 4], 16)
+    out = ivm.run_command(gs_cmd(ivm.OP_GATHER, 1, 5, 0), pool)
+    assert out.flags == ivm.FLAG_GATHER_OOR and out.written == 2
+    assert out.writes == [(VD, 0), (VD + 1, pool[VD + 1] & ~0xFFFF)]
+    out = ivm.run_command(gs_cmd(ivm.OP_SCATTER, 1, 5, 0), pool)
+    assert (out.writes, out.flags, out.written) == ([], ivm.FLAG_SCATTER_OOR, 0)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 5, 0), pool)
+    assert [(e.write, e.last, e.wr_inc, e.flags) for e in trace.entries] == [
+        (False, True, 5, ivm.FLAG_SCATTER_OOR)]
+    assert trace.slots == ivm.GsSlots(index_reads=2, source_reads=2, dest_reads=0, writes=0)
+    for opcode in (ivm.OP_GATHER, ivm.OP_SCATTER):
+        zero = gs_cmd(opcode, 0, 0, 8)
+        assert ivm.run_command(zero, pool) == ivm.Outcome([], 0, False, 0)
+        assert ivm.gs_slot_count(zero, pool).total == 0
+        assert ivm.gs_cycle_bound(zero, pool) == 24
+
+
+def test_scatter_entries_wr_inc_and_flags_by_hand():
+    pool = [0] * NREG
+    # int16: elements 0, 1 on word 0 (element 1 skipped), elements 2, 3 on word 1.
+    ivm.gs_load(pool, VS2, [0, 99, 5, 99], 16)
+    ivm.gs_load(pool, VS1, [11, 22, 33, 44], 16)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 4, 8), pool)
+    assert [(e.addr, e.write, e.wr_inc, e.flags, e.last, e.first, e.end) for e in trace.entries] == [
+        (0, True, 2, ivm.FLAG_SCATTER_OOR, False, 0, 2),
+        (1, True, 2, ivm.FLAG_SCATTER_OOR, True, 2, 4)]
+    assert [e.word for e in trace.entries] == [11, 33 << 16]
+    assert trace.written == 4
+    # Leading and trailing skipped elements belong to the one run.
+    ivm.gs_load(pool, VS2, [99, 99, 1, 99], 16)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 4, 8), pool)
+    assert [(e.addr, e.wr_inc, e.last) for e in trace.entries] == [(0, 4, True)]
+    assert trace.entries[0].word == 33 << 16 and trace.flags == ivm.FLAG_SCATTER_OOR
+    # Gather entries: one a destination register, flags per register.
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 9, 1], 16)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_GATHER, 1, 6, 8), pool)
+    assert [(e.addr, e.wr_inc, e.flags, e.last) for e in trace.entries] == [
+        (0, 1, 0, False), (1, 1, ivm.FLAG_GATHER_OOR, True)]
+
+
+def test_scatter_all_indices_equal_last_wins():
+    pool = random_pool(9)
+    values = [7, -3, 100, -128, 55, 1, 2, 3, 4, 5, 6]
+    ivm.gs_load(pool, VS1, [v & 0xFF for v in values], 8)
+    ivm.gs_load(pool, VS2, ivm.gs_indices_all_equal(len(values), 13), 16)
+    out = ivm.run_command(gs_cmd(ivm.OP_SCATTER, 0, len(values), 16), pool)
+    expected = ivm.set_lane(pool[VD + 1], 5, 8, 6)
+    assert out.writes == [(VD + 1, expected)] and out.flags == 0 and out.written == len(values)
+    slots = ivm.gs_slot_count(gs_cmd(ivm.OP_SCATTER, 0, len(values), 16), pool)
+    assert slots == ivm.GsSlots(index_reads=3, source_reads=2, dest_reads=1, writes=1)
+
+
+def test_slot_counts_by_hand():
+    pool = [0] * NREG
+    # Identity int16 gather: 1 index, 1 source, 1 write a register.
+    ivm.gs_load(pool, VS2, ivm.gs_indices_identity(64), 16)
+    slots = ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool)
+    assert slots == ivm.GsSlots(16, 16, 0, 16) and slots.total == 48
+    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool) == 48 + 1 + 24
+    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool, scrub_interval=16) == 48 + 3 + 24
+    # Identity int8: two index words a register, one source word.
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 0, 64, 64), pool) == ivm.GsSlots(16, 8, 0, 8)
+    # Partial last register: one tail read; identity int16, 10 elements.
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 10, 64), pool) == ivm.GsSlots(3, 3, 1, 3)
+    # All equal: one source read for the whole walk, across registers.
+    ivm.gs_load(pool, VS2, ivm.gs_indices_all_equal(10, 3), 16)
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 10, 8), pool) == ivm.GsSlots(3, 1, 1, 3)
+    # Out-of-range elements neither read nor break the sequence: 3, OOR, 2, OOR, 1.
+    ivm.gs_load(pool, VS2, [3, 50, 2, 50, 1, 7], 16)
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 6, 8), pool) == ivm.GsSlots(2, 2, 1, 2)
+    # Two alternating words: a read for every change.
+    ivm.gs_load(pool, VS2, ivm.gs_indices_two_words(8, 4), 16)
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 8, 8), pool) == ivm.GsSlots(2, 8, 0, 2)
+    # Scatter, two alternating words: a run per element, two merge reads, the
+    # other six bases forwarded.
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 8, 8), pool)
+    assert trace.slots == ivm.GsSlots(2, 2, 2, 8) and trace.forwarded == 6
+    assert trace.dest_addrs == [VD, VD + 1]
+    # Scatter identity: every run fills its word, no merge read.
+    ivm.gs_load(pool, VS2, ivm.gs_indices_identity(64), 16)
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_SCATTER, 1, 64, 64), pool) == ivm.GsSlots(16, 16, 0, 16)
+    assert ivm.gs_slot_count(gs_cmd(ivm.OP_SCATTER, 1, 62, 64), pool) == ivm.GsSlots(16, 16, 1, 16)
+    # A word revisited seven runs later is forwarded, eight runs later read again.
+    ivm.gs_load(pool, VS2, ivm.gs_indices_on_words([0, 1, 2, 3, 4, 5, 6, 0], 4), 16)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 8, 64), pool)
+    assert trace.dest_addrs == [0, 1, 2, 3, 4, 5, 6] and trace.forwarded == 1
+    ivm.gs_load(pool, VS2, ivm.gs_indices_on_words([0, 1, 2, 3, 4, 5, 6, 7, 0], 4), 16)
+    trace = ivm.gs_trace(gs_cmd(ivm.OP_SCATTER, 1, 9, 64), pool)
+    assert trace.dest_addrs == [0, 1, 2, 3, 4, 5, 6, 7, 0] and trace.forwarded == 0
+    assert trace.slots == ivm.GsSlots(3, 3, 9, 9) and trace.slots.total == 24
+
+
+def test_slice_budget():
+    assert ivm.GS_WORST_SLOTS == {(6, 1): 7, (6, 0): 12, (7, 1): 10, (7, 0): 19}
+    assert ivm.gs_slice_budget(gs_cmd(ivm.OP_GATHER, 1, 8, 8)) == 48
+    assert ivm.gs_slice_budget(gs_cmd(ivm.OP_SCATTER, 0, 8, 8), slice_steps=5) == 19
+    assert ivm.gs_slice_budget(gs_cmd(ivm.OP_SCATTER, 1, 8, 8), slice_steps=1) == 10
+    assert ivm.gs_slice_budget(gs_cmd(ivm.OP_GATHER, 0, 8, 8), slice_steps=5) == 15
+
+
+def test_gather_aborts_by_hand():
+    pool = random_pool(21)
+    ivm.gs_load(pool, VS2, ivm.gs_indices_identity(10), 16)   # int16: registers of 4, 4, 2
+    command = gs_cmd(ivm.OP_GATHER, 1, 10, 16)
+    clean = ivm.run_command(command, pool)
+    assert len(clean.writes) == 3 and not clean.aborted
+
+    def cut(poisoned, command=command):
+        out = ivm.run_command(command, pool, frozenset(poisoned))
+        assert out.aborted
+        entries = ivm.gs_trace(command, pool, poisoned).entries
+        assert (entries[-1].write, entries[-1].last, entries[-1].aborted) == (False, True, True)
+        return out
+
+    out = cut({VS2 + 1})                 # index word of elements 4..7: register 1
+    assert out.written == 1 and out.writes == clean.writes[:1]
+    assert cut({VS1 + 2}).written == 2   # source word of elements 8, 9: register 2
+    assert cut({VD + 2}).written == 2    # poisoned tail read: the last register
+    assert cut({VS2 + 1, VD + 2}).written == 1
+    # A poisoned word nobody uses aborts nothing.
+    assert not ivm.run_command(command, pool, frozenset({VS1 + 3, VD})).aborted
+    # The first element that uses a source word decides, even when shared later.
+    ivm.gs_load(pool, VS2, [5, 0, 0, 0, 5, 6, 7, 4], 16)
+    assert cut({VS1 + 1}, gs_cmd(ivm.OP_GATHER, 1, 8, 16)).written == 0
+    # int8: the second index word of register 0 poisons register 0.
+    assert cut({VS2 + 1}, gs_cmd(ivm.OP_GATHER, 0, 16, 16)).written == 0
+    # Flags only from completed registers.
+    ivm.gs_load(pool, VS2, [0, 99, 1, 2, 3, 4, 5, 6, 8, 9], 16)
+    assert cut({VS1 + 2}).flags == ivm.FLAG_GATHER_OOR
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 99, 5, 6, 7, 8, 9], 16)
+    assert cut({VS1 + 2}).flags == ivm.FLAG_GATHER_OOR
+    assert cut({VS2 + 1}).flags == 0
+
+
+def test_scatter_aborts_by_hand():
+    pool = random_pool(22)
+    # int16: run 0 elements 0..3 fill word 0; run 1 elements 4..7 on word 1
+    # (element 6 skipped); run 2 elements 8..11 fill word 2.
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 4, 5, 99, 4, 8, 9, 10, 11], 16)
+    command = gs_cmd(ivm.OP_SCATTER, 1, 12, 32)
+    clean = ivm.run_command(command, pool)
+    assert [addr for addr, _ in clean.writes] == [0, 1, 2] and clean.written == 12
+
+    def cut(poisoned):
+        out = ivm.run_command(command, pool, frozenset(poisoned))
+        assert out.aborted and out.writes == clean.writes[:len(out.writes)]
+        return out
+
+    # Index word of elements 8..11: the walk reaches element 8 with run 1 open.
+    out = cut({VS2 + 2})
+    assert (out.written, len(out.writes), out.flags) == (4, 1, 0)
+    # Source word of elements 4..7: element 4 starts run 1, which the poison
+    # cuts; run 0, which element 4 ends, is written.
+    out = cut({VS1 + 1})
+    assert (out.written, len(out.writes)) == (4, 1)
+    # Source word of elements 8..11 with element 8 on the open run's word: that
+    # run is cut.
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 4, 5, 99, 4, 4, 9, 10, 11], 16)
+    out = cut({VS1 + 2})
+    assert (out.written, len(out.writes)) == (4, 1)
+    ivm.gs_load(pool, VS2, [0, 1, 2, 3, 4, 5, 99, 4, 8, 9, 10, 11], 16)
+    # Merge read of run 1 poisoned.
+    out = cut({VD + 1})
+    assert (out.written, len(out.writes)) == (4, 1)
+    # Words filled on every lane are written without a read: no abort.
+    for word in (VD, VD + 2):
+        out = ivm.run_command(command, pool, frozenset({word}))
+        assert not out.aborted and out.writes == clean.writes
+    # Index word of elements 0..3: nothing written.
+    assert cut({VS2}).written == 0
+    # A word written by the command is clean when it is read again later.
+    words_hit = [0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 0]
+    indices = ivm.gs_indices_on_words(words_hit, 4)
+    ivm.gs_load(pool, VS2, indices, 16)
+    revisit = gs_cmd(ivm.OP_SCATTER, 1, len(indices), 40)
+    trace = ivm.gs_trace(revisit, pool, {VD})
+    assert not trace.aborted and trace.dest_addrs[-1] == VD
+    # Flags only from completed runs.
+    ivm.gs_load(pool, VS2, [0, 99, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11], 16)
+    out = ivm.run_command(command, pool, frozenset({VS2 + 2}))
+    assert (out.aborted, out.written, out.flags) == (True, 4, ivm.FLAG_SCATTER_OOR)
+
+
+@pytest.mark.parametrize("opcode", [ivm.OP_GATHER, ivm.OP_SCATTER])
+def test_random_poison_cuts_a_prefix(opcode):
+    rng = random.Random(31 + opcode)
+    for trial in range(200):
+        ew16 = trial % 2
+        lanes = 4 if ew16 else 8
+        count = rng.randint(1, 60)
+        limit = rng.randint(1, 12 * lanes)
+        pool = random_pool(trial)
+        ivm.gs_load(pool, VS2, ivm.gs_indices_random(count, limit + 3, trial), 16)
+        command = gs_cmd(opcode, ew16, count, limit)
+        clean = ivm.gs_trace(command, pool)
+        group = ivm.ranges(command, NREG)
+        candidates = [reg for r in group.values() if r for reg in range(r[0], r[1] + 1)]
+        poisoned = set(rng.sample(candidates, min(len(candidates), rng.randint(1, 3))))
+        trace = ivm.gs_trace(command, pool, poisoned)
+        written = [e for e in trace.entries if e.write]
+        assert written == [e for e in clean.entries if e.write][:len(written)]
+        if trace.aborted:
+            assert trace.entries[-1].aborted and trace.slots is None
+            assert trace.written == sum(e.wr_inc for e in written)
+        else:
+            assert trace.entries == clean.entries
+
+
+def test_fifo_corr_register():
+    eng = ivm.Engine()
+    page = ivm.chan_addr
+    assert ivm.G_FIFO_CORR == 0x68 == ivm.GLOBAL_LAST and ivm.G_INIT_STATUS == 0x60
+    assert ivm.G_FIFO_CORR in ivm.GLOBAL_READ_ONLY and ivm.G_FIFO_CORR in ivm.GLOBAL_FAULT_REGS
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 0)
+    assert eng.write(ivm.global_addr(ivm.G_FIFO_CORR), 1) == ("err", None)
+    assert eng.read(ivm.global_addr(0x70)) == ("err", None)
+    bad = cmd(opcode=1, vd_head=600, count=8)
+    good = cmd(opcode=1, vd_head=0, vs1_head=100, vs2_head=200, count=8)
+    for word in (bad, good, good, good):
+        eng.write(page(0, ivm.CMD_LO), word & ivm.WORD_MASK)
+        eng.write(page(0, ivm.CMD_HI), word >> 64)
+    assert eng.retired(0).kind == "error"            # halted, three good commands queued
+    eng.fifo_correctable(0, 1)
+    eng.fifo_correctable(0, 1)                       # one entry counts once
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 0)  # not at the head yet
+    eng.fifo_correctable(0, 0)
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 1)
+    eng.write(page(0, ivm.CONTROL), ivm.CONTROL_RESUME)
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", None)  # reaching the head is timing
+    eng.retired(0)
+    eng.retired(0)
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", None)
+    eng.retired(0)
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 2)
+    # A flushed entry never reached the head.
+    for word in (bad, good, good):
+        eng.write(page(1, ivm.CMD_LO), word & ivm.WORD_MASK)
+        eng.write(page(1, ivm.CMD_HI), word >> 64)
+    eng.retired(1)
+    eng.fifo_correctable(1, 1)
+    eng.write(page(1, ivm.CONTROL), ivm.CONTROL_FLUSH)
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 2)
+    # Pool upsets leave it determined; it saturates.
+    eng.note_upset()
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 2)
+    eng.fifo_corr = ivm.COUNTER_MAX - 1
+    for _ in range(3):
+        eng._count_fifo_corr()
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", ivm.COUNTER_MAX)
+    eng.reset()
+    assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 0)
+
+
+def push(eng, chan, word):
+    eng.write(ivm.chan_addr(chan, ivm.CMD_LO), word & ivm.WORD_MASK)
+    return eng.write(ivm.chan_addr(chan, ivm.CMD_HI), word >> 64)
+
+
+def test_engine_gather_scatter_flags_irq_and_abort():
+    page = ivm.chan_addr
+    eng = ivm.Engine(gather_scatter_built=True)
+    source = list(range(1, 9))
+    for reg, word in enumerate(words(source, 16)):
+        eng.write(ivm.pool_addr(VS1 + reg), word)
+    eng.write(ivm.pool_addr(VS2), ivm.gs_index_words([7, 8, 0, 3])[0])
+    gather = gs_cmd(ivm.OP_GATHER, 1, 4, 8)
+    assert push(eng, 0, gather) == ("ack", None)
+    result = eng.retired(0)
+    assert result.kind == "done" and eng.pool[VD] == words([8, 0, 1, 4], 16)[0]
+    kind, value, _ = eng.expect_read(page(0, ivm.STATUS))
+    assert value >> 8 & 3 == ivm.FLAG_GATHER_OOR
+    assert eng.read(page(0, ivm.IRQ_STATUS)) == ("ack", ivm.IRQ_DONE | ivm.IRQ_FLAG)
+    eng.write(page(0, ivm.IRQ_STATUS), 0x7)
+    # The flag is still set: a second out-of-range gather raises no FLAG.
+    push(eng, 0, gather)
+    eng.retired(0)
+    assert eng.read(page(0, ivm.IRQ_STATUS)) == ("ack", ivm.IRQ_DONE)
+    eng.write(page(0, ivm.CONTROL), ivm.CONTROL_CLEAR_FLAGS)
+    push(eng, 0, gather)
+    eng.retired(0)
+    assert eng.read(page(0, ivm.IRQ_STATUS)) == ("ack", ivm.IRQ_DONE | ivm.IRQ_FLAG)
+    # Scatter aborted by a poisoned source word: element 8 (index 0) starts a
+    # new run, so the run of elements 4..7 is written and the new one is cut.
+    eng.write(ivm.pool_addr(VS2), ivm.gs_index_words([0, 1, 2, 3, 4, 5, 6, 7])[0])
+    eng.write(ivm.pool_addr(VS2 + 1), ivm.gs_index_words([4, 5, 6, 7])[0])
+    scatter = gs_cmd(ivm.OP_SCATTER, 1, 12, 16, vd=50)
+    eng.write(ivm.pool_addr(VS1 + 2), 0)
+    eng.poison(VS1 + 2)
+    push(eng, 2, scatter)
+    result = eng.retired(2)
+    assert (result.kind, result.err, result.written) == ("error", ivm.ERR_UNCORRECTABLE, 8)
+    assert eng.read(page(2, ivm.ERR_DETAIL)) == ("ack", ivm.ERR_UNCORRECTABLE | 8 << 16)
+    assert [addr for addr, _ in result.writes] == [50, 51]
+    # Not built: rejected as ILLEGAL.
+    plain = ivm.Engine()
+    push(plain, 0, gather)
+    assert plain.retired(0).err == ivm.ERR_ILLEGAL
+
+
+def test_engine_second_configuration():
+    page = ivm.chan_addr
+    eng = ivm.Engine(channels=3, nreg=1024, slice_steps=5, fifo_depth=2, scrub_interval=16,
+                     gather_scatter_built=True)
+    assert eng.read(ivm.global_addr(ivm.G_PARAMS)) == (
+        "ack", 3 | 1024 << 8 | 64 << 24 | 5 << 32 | 2 << 40 | 16 << 48)
+    assert eng.read(page(2, ivm.RD_WINDOW)) == ("ack", 1023 << 32)
+    assert eng.read(page(3, ivm.STATUS)) == ("err", None)
+    assert eng.read(ivm.pool_addr(1023)) == ("ack", 0)
+    assert eng.read(ivm.pool_addr(1024)) == ("err", None)
+    # FIFO of two: a halted channel queues two and refuses the third.
+    push(eng, 1, cmd(opcode=1, vd_head=1024, count=8))
+    assert eng.retired(1).err == ivm.ERR_RANGE
+    good = gs_cmd(ivm.OP_SCATTER, 0, 16, 64, vd=1000, vs1=900, vs2=950)
+    assert push(eng, 1, good) == push(eng, 1, good) == ("ack", None)
+    assert push(eng, 1, good) == ("err", None)
+    kind, value, _ = eng.expect_read(page(1, ivm.STATUS))
+    assert value >> 12 & 0x1F == 2 | 1 << 4
+    eng.write(page(1, ivm.CONTROL), ivm.CONTROL_FLUSH)
+    # Gather and scatter near the top of the larger pool.
+    for reg in range(8):
+        eng.write(ivm.pool_addr(900 + reg), 0x0101_0101_0101_0101 * (reg + 1))
+    eng.write(ivm.pool_addr(950), ivm.gs_index_words([63, 0, 8, 9])[0])
+    top = gs_cmd(ivm.OP_GATHER, 0, 4, 64, vd=1023, vs1=900, vs2=950)
+    assert ivm.check(top, 0, eng.windows(0), {}, 1024, gather_scatter_built=True) == ("start", 0)
+    push(eng, 0, top)
+    assert eng.retired(0).kind == "done"
+    assert eng.pool[1023] == words([8, 1, 2, 2], 8)[0]
+    assert eng.gs_cycle_bound(top) == ivm.gs_cycle_bound(top, eng.pool, 16)
+    assert ivm.check(gs_cmd(ivm.OP_SCATTER, 0, 4, 9, vd=1023, vs1=900, vs2=950), 0,
+                     eng.windows(0), {}, 1024, gather_scatter_built=True) == ("reject", ivm.ERR_RANGE)
+    for bad in (dict(channels=9), dict(nreg=768), dict(slice_steps=0), dict(fifo_depth=3),
+                dict(scrub_interval=15)):
+        with pytest.raises(ValueError):
+            ivm.Engine(**bad)
