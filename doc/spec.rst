@@ -643,8 +643,49 @@ TMR
 and reloads every copy each cycle (next value when enabled, voted value
 otherwise), so one upset is gone a cycle later. Its mismatch output is high in
 any cycle the copies disagree; the front end counts such cycles. Used for the
-scheduler's state, FIFO pointers and counts, windows and lock bits, and the
-per-channel dot accumulators.
+scheduler's state, FIFO pointers and counts, windows and lock bits, the
+sequencer's and the gather/scatter unit's control state, the write queue's
+entry control, the datapath's valids, poison bits and dot accumulators, and
+the front end's window and page state.
+
+Upsets
+------
+
+The fault model is one upset at a time: a single flipped bit in a pool word,
+a FIFO entry half, or one copy of a TMR register, repaired before the next
+one arrives.
+
+=============================  =============================================================
+upset                          behaviour
+=============================  =============================================================
+pool word, one bit             corrected on every read (command, scrub, bus); the fix queue
+                               writes the corrected word back; ECC_CORR counts it; results
+                               are unaffected. The scrubber reaches every word within a sweep.
+pool word, two bits            uncorrectable: a command operand aborts the command
+                               (UNCORRECTABLE), a scrub read is logged in SCRUB_ERR and raises
+                               the fault IRQ, a pool window read gets ERR_O. Never written
+                               back; the next write of the word (command or bus) replaces it.
+FIFO entry, one bit per half   corrected when the entry reaches the head, written back into
+                               its slot, executed as pushed; FIFO_CORR counts the entry once.
+FIFO entry half, two bits      CMD_ECC: the command is rejected, nothing is written, the
+                               channel halts; RESUME or FLUSH continue.
+TMR register, one copy         outvoted at once, every copy reloaded from the vote (or the next
+                               value) at the next edge; one TMR_MISMATCH count and the fault
+                               IRQ's TMR bit; no other effect.
+TMR register, two copies       outside the fault model (two copies of one bit in one cycle):
+                               the vote takes the flipped value and all copies reload it, as
+                               if the register had been written. Counted once like a single
+                               upset. What follows depends on the
+                               register (see below); the top-level fault tests document it.
+=============================  =============================================================
+
+Two copies flipped together turn the register's value into another legal
+value of its type: a window limit or base changes the next start check, a
+round-robin pointer changes only the order of service, a FIFO level or
+pointer can lose or replay a queued command, a channel state or credit count
+can stop a channel. Illegal encodings fall into the state machines' default
+branches (a channel state goes idle). No bound on such effects is claimed:
+TMR covers single upsets between two clock edges.
 
 10. Unit interfaces
 ===================
