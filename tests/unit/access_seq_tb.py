@@ -1,8 +1,8 @@
-"""cocotb tests of iv_access_seq. The bench plays the scheduler (slice
-contexts, round robin over channels with steps left), the port arbiter
-(random grants) and the write queue (credits back after a delay), and checks
-each channel's read stream against the specification's read order, the
-reports, slice lengths, switch gaps, the credit bound and aborts."""
+"""cocotb tests of iv_access_seq. The bench plays the scheduler (slice contexts,
+round robin), the port arbiter (random grants), the write queue (credits back
+after a delay) and the gather/scatter unit (credit takes, done with progress),
+and checks read streams against the specified read order, reports, slice
+lengths, switch gaps, the credit bound, aborts and the hand-over signals."""
 import random
 from collections import deque
 
@@ -16,7 +16,8 @@ MAX_CYCLES = 150000
 WQ_DEPTH = 8  # iv_pkg WqDepth: the sequencer's credits
 VLEN = 64
 OPND_VS1, OPND_VS2, OPND_VD = 0, 1, 2
-EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY, EXE_DOT = 0, 1, 2, 3, 4
+EXE_ADD, EXE_SUB, EXE_MUL, EXE_AXPY, EXE_DOT, EXE_GATHER, EXE_SCATTER = 0, 1, 2, 3, 4, 5, 6
+GS_EXES = (EXE_GATHER, EXE_SCATTER)
 
 # Packed layouts from iv_pkg, MSB first in declaration order.
 INFO_FIELDS = [("exe", 3), ("ew16", 1), ("scalar_form", 1), ("tag", 8), ("scalar", 32),
@@ -131,6 +132,21 @@ class SeqBench:
         self.stall_cycles = 0         # cycles with a step ready but all credits out
         self.obs_cycles = 0           # cycles with seq_obs_valid_o high
         self.recent_reports = set()   # channel reported in the last cycle
+        # Gather/scatter unit played by the bench.
+        self.gs_ctx = None            # slice the unit runs: chan, start step, cycles worked
+        self.gs_take_rate = 0.5
+        self.gs_work = (2, 20)        # cycles the unit works before it may end a slice
+        self.gs_starts = []           # (cycle, chan, next_step)
+        self.gs_dones = []            # (cycle, chan, next_step, all_issued)
+        self.gs_done_pending = {}     # chan -> (next_step, all_issued) reported by done
+        self.gs_takes = 0
+        self.gs_run_cycles = 0
+        self.gs_prelive_checked = 0
+        self.gs_avail_checked = 0
+        self.held_history = []        # len(held) and preload abort state of recent cycles
+        self.gs_leave_delays = []     # cycles from a done to the next context's first activity
+        self.gs_leave_from = None     # cycle of the last done with a preload waiting
+        self.last_abort_change = -100
 
     async def start(self):
         dut = self.dut
@@ -142,6 +158,9 @@ class SeqBench:
         dut.sched_seq_abort_i.value = 0
         dut.arb_seq_grant_i.value = 0
         dut.wq_seq_credit_i.value = 0
+        for name in ("gs_seq_credit_take_i", "gs_seq_done_i", "gs_seq_next_step_i",
+                     "gs_seq_all_issued_i"):
+            getattr(dut, name).value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(watchdog(dut))
@@ -200,6 +219,14 @@ class SeqBench:
         dut.sched_seq_abort_i.value = self.abort_mask
         await Timer(1, unit="ns")
         await ReadOnly()
+        gs_take, gs_done = self.gs_unit_outputs(credit)
+        await Timer(1, unit="ns")
+        dut.gs_seq_credit_take_i.value = int(gs_take)
+        dut.gs_seq_done_i.value = int(gs_done is not None)
+        dut.gs_seq_next_step_i.value = gs_done[0] if gs_done else self.rng.getrandbits(13)
+        dut.gs_seq_all_issued_i.value = gs_done[1] if gs_done else self.rng.randrange(2)
+        await Timer(1, unit="ns")
+        await ReadOnly()
         ready = int(dut.seq_sched_ctx_ready_o.value)
         report = unpack(int(dut.seq_sched_rpt_o.value), RPT_FIELDS) if int(
             dut.seq_sched_rpt_valid_o.value) else None
@@ -229,10 +256,20 @@ class SeqBench:
         if credit:
             self.credit_due.popleft()
             self.outstanding -= 1
+        if gs_take:
+            self.gs_took()
+        if valid and self.gs_leave_from is not None:
+            self.gs_leave_delays.append(self.cycle - self.gs_leave_from)
+            self.gs_leave_from = None
+        # The element-wise context after a done waits for a credit like any
+        # step: time it only while credits are free.
+        if self.gs_leave_from is not None and self.outstanding >= WQ_DEPTH - 1:
+            self.gs_leave_from = None
         # A step of an aborted channel left half read in the abort's first
         # cycle is abandoned: the sequencer gives its credit back at once.
         for chan, since in self.abort_since.items():
-            if since == self.cycle and self.channels[chan].read_index:
+            if since == self.cycle and self.channels[chan].read_index and (
+                    self.channels[chan].info["exe"] not in GS_EXES):
                 self.outstanding -= 1
         self.cycle += 1
         await FallingEdge(dut.clk_i)
@@ -245,6 +282,7 @@ class SeqBench:
         ch = self.channels.get(chan)
         assert ch is not None and (ch.in_seq or ch.step < ch.owed_until), (
             f"{where}: channel not in the sequencer and owes no read")
+        assert ch.info["exe"] not in GS_EXES, f"{where}: the sequencer read for a gather/scatter"
         since = self.abort_since.get(chan)
         assert since is None or self.cycle <= since, (
             f"{where}: read granted {self.cycle - since} cycles after the channel's abort")
@@ -285,6 +323,9 @@ class SeqBench:
         self.reports.append((self.cycle, report))
         if ch.aborted:
             return  # a dropped context: its progress no longer matters
+        if ch.info["exe"] in GS_EXES:
+            self.gs_reported(ch, context, report)
+            return
         # The report may run ahead of the grants by the one read still held in
         # the request register; that read must complete the reported step.
         owed = 0
@@ -342,6 +383,148 @@ class SeqBench:
         self.credits_hold = False
         self.grant_rate = saved_rate
         await self.run_until_idle()
+
+
+    # -- gather/scatter unit model ---------------------------------------------
+    def gs_unit_outputs(self, credit):
+        """Sample the hand-over outputs (after this cycle's inputs) and decide
+        the unit's credit take and done for this cycle."""
+        dut = self.dut
+        start = int(dut.seq_gs_start_o.value)
+        run = int(dut.seq_gs_run_o.value)
+        pre_live = int(dut.seq_gs_pre_live_o.value)
+        avail = int(dut.seq_gs_credit_avail_o.value)
+        where = f"cycle {self.cycle}"
+        if start:
+            chan = int(dut.seq_gs_chan_o.value)
+            step = int(dut.seq_gs_next_step_o.value)
+            assert run, f"{where}: start without run"
+            # The context that just left may not have reported yet: the new
+            # current one is the oldest or the second oldest held.
+            mine = [h for h in list(self.held)[:2] if h["chan"] == chan]
+            current = mine[0] if mine else None
+            ch = self.channels.get(chan)
+            assert current is not None and ch.info["exe"] in GS_EXES, (
+                f"{where}: start for channel {chan}, held {list(self.held)}")
+            assert not current.get("gs_started"), f"{where}: second start for one context"
+            assert step == current["start"], (
+                f"{where}: start at step {step}, the context's next step is {current['start']}")
+            current["gs_started"] = self.cycle
+            self.gs_starts.append((self.cycle, chan, step))
+            self.gs_ctx = {"chan": chan, "start": step, "worked": 0,
+                           "work": self.rng.randint(*self.gs_work)}
+            if self.gs_leave_from is not None:
+                self.gs_leave_delays.append(self.cycle - self.gs_leave_from)
+                self.gs_leave_from = None
+        if run and not start and self.gs_ctx is not None and self.gs_ctx.get("done") is not None:
+            assert self.cycle == self.gs_ctx["done"], (
+                f"{where}: run still high {self.cycle - self.gs_ctx['done']} cycles after done")
+        if run:
+            assert self.gs_ctx is not None, (
+                f"{where}: run high with no started gather/scatter context (last done "
+                f"{self.gs_dones[-1:]}, last start {self.gs_starts[-1:]}, last report "
+                f"{self.reports[-1:]}, start {start})")
+            chan = self.gs_ctx["chan"]
+            assert not (self.abort_mask >> chan) & 1 or (
+                self.abort_since.get(chan, self.cycle) >= self.cycle), (
+                f"{where}: run still high a cycle after channel {chan}'s abort")
+            self.gs_run_cycles += 1
+        elif self.gs_ctx is not None and self.gs_ctx.get("done") is None:
+            # The context went without a done: only an abort may do that.
+            assert (self.abort_mask >> self.gs_ctx["chan"]) & 1, (
+                f"{where}: run fell without a done or an abort")
+            self.gs_ctx = None
+        # The preload flag follows the held preload, once it has settled.
+        held = list(self.held)
+        position = next((k for k, h in enumerate(held) if self.gs_ctx is not None
+                         and h["chan"] == self.gs_ctx["chan"]), None)
+        preload = held[position + 1] if position is not None and position + 1 < len(held) else None
+        live = preload is not None and not (self.abort_mask >> preload["chan"]) & 1
+        self.held_history = (self.held_history + [live])[-3:]
+        if run and len(self.held_history) == 3 and len(set(self.held_history)) == 1 and (
+                self.cycle - self.last_abort_change > 2):
+            assert pre_live == int(live), (
+                f"{where}: pre_live {pre_live} with {'a' if live else 'no'} live preload held")
+            self.gs_prelive_checked += 1
+        # Credits: one counter for both, avail while it is not zero.
+        # A step's credit may be taken when its first read is loaded, before the
+        # grant the bench counts it at: exact only with no sequencer request.
+        seq_quiet = not int(dut.seq_arb_valid_o.value) and self.pending is None
+        if self.cycle - self.last_abort_change > 2:
+            if seq_quiet:
+                assert avail == int(self.outstanding < WQ_DEPTH), (
+                    f"{where}: credit_avail {avail} with {self.outstanding} credits in use")
+                self.gs_avail_checked += 1
+            else:
+                assert avail or self.outstanding >= WQ_DEPTH - 1, (
+                    f"{where}: credit_avail 0 with {self.outstanding} credits in use")
+        take, done = False, None
+        ctx = self.gs_ctx
+        if run and ctx is not None and ctx.get("done") is None:
+            ctx["worked"] += 1
+            ch = self.channels[ctx["chan"]]
+            if avail and self.rng.random() < self.gs_take_rate:
+                take = True
+            if ctx["worked"] >= ctx["work"]:
+                left = ch.info["nsteps"] - ctx["start"]
+                steps = self.rng.randint(1, left) if pre_live and left > 1 else left
+                done = (ctx["start"] + steps, int(ctx["start"] + steps == ch.info["nsteps"]))
+                ctx["done"] = self.cycle
+                self.gs_dones.append((self.cycle, ctx["chan"], done[0], done[1]))
+                self.gs_done_pending[ctx["chan"]] = done
+                take = False
+                if pre_live:
+                    self.gs_leave_from = self.cycle
+        return take, done
+
+    def gs_took(self):
+        """A credit the unit took: its entry leaves the write queue later."""
+        assert self.outstanding < WQ_DEPTH, f"cycle {self.cycle}: unit took a credit with none left"
+        self.outstanding += 1
+        self.gs_takes += 1
+        self.max_outstanding = max(self.max_outstanding, self.outstanding)
+        low, high = self.credit_delay
+        due = self.cycle + self.rng.randint(low, high)
+        if self.credit_due:
+            due = max(due, self.credit_due[-1])
+        self.credit_due.append(due)
+
+    def gs_reported(self, ch, context, report):
+        where = f"cycle {self.cycle}: report of gather/scatter channel {ch.chan}"
+        done = self.gs_done_pending.pop(ch.chan, None)
+        assert done is not None, f"{where}: no done from the unit before it"
+        assert self.gs_dones[-1][1] == ch.chan and self.cycle - self.gs_dones[-1][0] <= 2, (
+            f"{where}: the unit's done came in cycle {self.gs_dones[-1][0]}")
+        assert (report["next_step"], report["all_issued"]) == done, (
+            f"{where}: next_step {report['next_step']} all_issued {report['all_issued']}, "
+            f"the unit reported {done}")
+        assert context.get("gs_started") is not None, f"{where}: the context never started"
+        if self.gs_ctx is not None and self.gs_ctx["chan"] == ch.chan:
+            self.gs_ctx = None
+        ch.progress = ch.step = ch.owed_until = report["next_step"]
+        self.slices.append((ch.chan, context["start"], report["next_step"], done[1],
+                            context["accepted"], self.cycle))
+        if done[1]:
+            ch.done = True
+
+    def gs_abort(self, chan):
+        ch = self.channels[chan]
+        ch.aborted = True
+        self.abort_mask |= 1 << chan
+        self.abort_since[chan] = self.cycle
+        self.last_abort_change = self.cycle
+        if self.offer is ch:
+            self.offer = None
+            self.dut.sched_seq_ctx_valid_i.value = 0
+
+
+def gs_info(rng, exe, nsteps):
+    ew16 = rng.randrange(2)
+    lanes = 4 if ew16 else 8
+    count = (nsteps - 1) * lanes + rng.randint(1, lanes)
+    return make_info(exe, ew16, count, rng.randrange(0, 4000), rng.randrange(4000, 6000),
+                     rng.randrange(6000, 8000), tag=rng.getrandbits(8),
+                     scalar=rng.randrange(1, 4000))
 
 
 def random_info(rng, exe=None, nsteps=None):
@@ -535,4 +718,142 @@ async def abort_drops_contexts(dut):
         for chan, ch in bench.channels.items():
             assert ch.done or ch.aborted, f"channel {chan} neither finished nor aborted"
     assert aborts > 30
+    await bench.credit_probe()
+
+
+def gs_round(bench, rng, gs_share, nsteps_max):
+    """A set of channels, about `gs_share` of them gather/scatter."""
+    channels = {}
+    for chan in range(8):
+        if rng.random() < 0.7 or chan == 0:
+            nsteps = rng.randint(1, nsteps_max)
+            if rng.random() < gs_share:
+                info = gs_info(rng, rng.choice(GS_EXES), nsteps)
+            else:
+                info = random_info(rng, nsteps=nsteps)
+            channels[chan] = Channel(chan, info)
+    return channels
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def gs_hand_over(dut):
+    """Gather/scatter contexts among element-wise ones: the sequencer reads
+    nothing for them, raises start once in the first cycle with the context's
+    next step, holds run while current, shows a live preload and the credit
+    counter, leaves on the unit's done with the unit's progress, and loads the
+    next context right after."""
+    rng = random.Random(7)
+    bench = SeqBench(dut, rng)
+    await bench.start()
+    for round_index in range(12):
+        bench.grant_rate = rng.choice([1.0, 0.7])
+        bench.gs_take_rate = rng.choice([0.2, 0.6, 1.0])
+        bench.credit_delay = rng.choice([(1, 3), (5, 20)])
+        bench.channels = gs_round(bench, rng, 0.6, 3 * bench.slice)
+        await bench.run_until_idle(limit=40000)
+        for chan, ch in bench.channels.items():
+            assert ch.done, f"round {round_index}: channel {chan} never completed"
+    assert len(bench.gs_starts) >= 20, f"only {len(bench.gs_starts)} gather/scatter slices"
+    assert len(bench.gs_dones) == len(bench.gs_starts), (
+        f"{len(bench.gs_starts)} starts, {len(bench.gs_dones)} dones")
+    assert bench.gs_prelive_checked > 100 and bench.gs_avail_checked > 300, (
+        f"pre_live checked in {bench.gs_prelive_checked} cycles, credit_avail exactly in "
+        f"{bench.gs_avail_checked}")
+    assert bench.gs_leave_delays, "no done ever left a preload waiting"
+    assert max(bench.gs_leave_delays) <= 3, (
+        f"the next context began {max(bench.gs_leave_delays)} cycles after a done")
+    dut._log.info(f"{len(bench.gs_starts)} gather/scatter slices, {bench.gs_takes} credits taken, "
+                  f"next-context delays {sorted(set(bench.gs_leave_delays))}")
+    await bench.credit_probe()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def gs_credits_shared(dut):
+    """Credits the unit takes come off the sequencer's counter: with the
+    write queue holding every entry, the unit takes all WqDepth, avail falls,
+    and the element-wise context after it starts no step until they return."""
+    rng = random.Random(8)
+    bench = SeqBench(dut, rng)
+    await bench.start()
+    for round_index in range(6):
+        bench.grant_rate = 1.0
+        bench.gs_take_rate = 1.0
+        bench.gs_work = (WQ_DEPTH + 6, WQ_DEPTH + 6)
+        bench.credits_hold = True
+        bench.channels = {0: Channel(0, gs_info(rng, GS_EXES[round_index % 2], 4)),
+                          1: Channel(1, random_info(rng, exe=EXE_ADD, nsteps=3))}
+        takes_before, reads_before = bench.gs_takes, bench.first_reads
+        for _ in range(60):
+            await bench.step()
+        took = bench.gs_takes - takes_before
+        assert bench.outstanding == WQ_DEPTH, (
+            f"round {round_index}: {bench.outstanding} credits in use after the unit took {took}")
+        assert bench.first_reads == reads_before + WQ_DEPTH - took, (
+            f"round {round_index}: {bench.first_reads - reads_before} element-wise steps started "
+            f"with {took} of {WQ_DEPTH} credits held by the unit")
+        assert int(dut.seq_gs_credit_avail_o.value) == 0
+        bench.credits_hold = False
+        await bench.run_until_idle()
+    await bench.credit_probe()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def gs_abort_leaves(dut):
+    """An abort of a gather/scatter channel drops its context at once: run
+    falls, no done is needed, one report, the next context runs."""
+    rng = random.Random(9)
+    bench = SeqBench(dut, rng)
+    await bench.start()
+    aborts = 0
+    for round_index in range(30):
+        bench.grant_rate = rng.choice([1.0, 0.7])
+        bench.gs_work = (20, 60)
+        bench.channels = gs_round(bench, rng, 0.7, 2 * bench.slice)
+        gs_chans = [chan for chan, ch in bench.channels.items() if ch.info["exe"] in GS_EXES]
+        if not gs_chans:
+            continue
+        victim = rng.choice(gs_chans)
+        for _ in range(400):
+            await bench.step()
+            if bench.gs_ctx is not None and bench.gs_ctx["chan"] == victim and rng.random() < 0.3:
+                break
+        ch = bench.channels[victim]
+        if ch.done:
+            await bench.run_until_idle(limit=40000)
+            continue
+        bench.gs_abort(victim)
+        aborts += 1
+        for _ in range(rng.randint(3, 20)):
+            await bench.step()
+        held = [h for h in bench.held if h["chan"] == victim]
+        assert not held, f"round {round_index}: aborted context still held: {held}"
+        bench.abort_mask = 0
+        bench.abort_since = {}
+        bench.last_abort_change = bench.cycle
+        await bench.run_until_idle(limit=40000)
+        for chan, other in bench.channels.items():
+            assert other.done or other.aborted, f"round {round_index}: channel {chan} stuck"
+    assert aborts >= 10, f"only {aborts} gather/scatter aborts"
+    await bench.credit_probe()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def gs_back_to_back(dut):
+    """Gather/scatter contexts of different channels one after another: the
+    preloaded one starts right after the done, slices resume from the
+    reported progress."""
+    rng = random.Random(10)
+    bench = SeqBench(dut, rng)
+    await bench.start()
+    bench.gs_work = (2, 6)
+    bench.credit_delay = (1, 2)
+    for round_index in range(8):
+        bench.channels = {chan: Channel(chan, gs_info(rng, rng.choice(GS_EXES), rng.randint(2, 30)))
+                          for chan in range(8) if rng.random() < 0.6 or chan == round_index}
+        await bench.run_until_idle(limit=40000)
+        assert all(ch.done for ch in bench.channels.values())
+    resumed = [start for start in bench.gs_starts if start[2] > 0]
+    assert resumed, "no slice resumed mid-command"
+    assert bench.gs_leave_delays and max(bench.gs_leave_delays) <= 2, (
+        f"next gather/scatter start delays {sorted(set(bench.gs_leave_delays))}")
     await bench.credit_probe()

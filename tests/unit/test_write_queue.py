@@ -1,5 +1,6 @@
 """Unit test of iv_write_queue: order, write and no-write entries, credits,
-retire and write events, full queue under random grant patterns."""
+retire, write and flag events, full queue under random grant patterns, the
+gather/scatter unit's second input."""
 import sys
 from pathlib import Path
 
@@ -12,9 +13,9 @@ RTL = iv_runner.ROOT / "rtl"
 def cocotb_tests_run(build_name):
     """Number of cocotb tests in the run's results: a filter that matched
     nothing must not pass as an empty success."""
-    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
+    results = sorted(iv_runner.build_dir(build_name).glob("*.result.xml"),
                      key=lambda path: path.stat().st_mtime)
-    assert results, f"no cocotb results in build/{build_name}"
+    assert results, f"no cocotb results in {build_name}"
     return results[-1].read_text().count("<testcase ")
 
 
@@ -30,4 +31,4 @@ def write_queue_sources():
 def test_write_queue():
     iv_runner.run("unit_write_queue", "iv_write_queue", write_queue_sources(), "write_queue_tb",
                   seed=400)
-    assert cocotb_tests_run("unit_write_queue") == 4
+    assert cocotb_tests_run("unit_write_queue") == 7

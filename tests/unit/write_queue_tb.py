@@ -1,7 +1,8 @@
-"""cocotb tests of iv_write_queue. The bench plays the lane datapath (pushes
-only with a free sequencer credit, as the sequencer guarantees) and the port
-arbiter (random grants), and checks every port request, credit, retire and
-write event against the pushed entries in order."""
+"""cocotb tests of iv_write_queue. The bench plays the lane datapath and the
+gather/scatter unit (pushes only with a free sequencer credit, as the
+sequencer guarantees; the unit's entry waits while the datapath pushes) and
+the port arbiter (random grants), and checks every port request, credit,
+retire, write and flag event against the accepted entries in order."""
 import random
 
 import cocotb
@@ -14,9 +15,13 @@ MAX_CYCLES = 60000
 WQ_DEPTH = 8  # iv_pkg WqDepth: the sequencer's credits
 
 # wq_entry_t and pool_req_t, MSB first in declaration order (iv_pkg).
-ENTRY_FIELDS = [("write", 1), ("last", 1), ("aborted", 1), ("chan", 3), ("addr", 13),
-                ("codeword", 72)]
+ENTRY_FIELDS = [("write", 1), ("last", 1), ("aborted", 1), ("flags", 2), ("wr_inc", 13),
+                ("chan", 3), ("addr", 13), ("codeword", 72)]
 REQ_FIELDS = [("we", 1), ("addr", 13), ("wdata", 72), ("tag", 21)]
+
+
+def width_of(layout):
+    return sum(bits for _, bits in layout)
 
 
 def pack(fields, layout):
@@ -54,9 +59,14 @@ class QueueBench:
         self.grants = []         # cycle of each grant, in order
         self.credits = []        # cycle of each credit pulse
         self.retires = []        # (cycle, chan, aborted)
-        self.writes = []         # (cycle, chan)
+        self.writes = []         # (cycle, chan, write_inc)
+        self.flag_events = []    # (cycle, chan, flags)
         self.pending_req = None  # request seen but not granted, for stability
         self.last_valid = 0      # wq_arb_valid_o sampled in the last step
+        self.gs_entry = None     # the second input's entry, offered until accepted
+        self.gs_offered = 0      # cycles the current second-input entry has waited
+        self.gs_waits = []       # cycles each second-input entry waited
+        self.sources = []        # "dp" or "gs" of every accepted entry
 
     async def start(self):
         dut = self.dut
@@ -65,6 +75,8 @@ class QueueBench:
         dut.rst_ni.value = Immediate(0)
         dut.dp_wq_valid_i.value = 0
         dut.dp_wq_entry_i.value = 0
+        dut.gs_wq_valid_i.value = 0
+        dut.gs_wq_entry_i.value = 0
         dut.arb_wq_grant_i.value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
@@ -75,20 +87,24 @@ class QueueBench:
         await FallingEdge(dut.clk_i)
 
     def outstanding(self):
-        """Credits in use: entries pushed whose credit has not come back."""
-        return len(self.entries) - len(self.credits)
+        """Credits in use: entries pushed whose credit has not come back, and
+        the second input's entry still waiting (it holds its credit)."""
+        return len(self.entries) - len(self.credits) + int(self.gs_entry is not None)
 
     def random_entry(self):
         rng = self.rng
         write = rng.random() < 0.7
         return {"write": int(write), "last": int(rng.random() < 0.3),
-                "aborted": int(rng.random() < 0.15), "chan": rng.randrange(8),
-                "addr": rng.getrandbits(13), "codeword": rng.getrandbits(72)}
+                "aborted": int(rng.random() < 0.15),
+                "flags": rng.choice([0, 0, 1, 2, 3]), "wr_inc": rng.choice([0, 1, rng.getrandbits(13)]),
+                "chan": rng.randrange(8), "addr": rng.getrandbits(13),
+                "codeword": rng.getrandbits(72)}
 
-    async def step(self, push_rate, grant_rate, entry_maker=None):
+    async def step(self, push_rate, grant_rate, entry_maker=None, gs_rate=0.0, gs_maker=None):
         """One cycle, from a falling edge to the next: sample the request, drive
-        this cycle's push and grant (they act at the rising edge), then sample
-        the cycle's events."""
+        this cycle's pushes and grant (they act at the rising edge), then sample
+        the cycle's events. The datapath pushes at `push_rate`; the second input
+        offers a new entry at `gs_rate` and holds it until ready."""
         dut = self.dut
         await ReadOnly()
         valid = int(dut.wq_arb_valid_o.value)
@@ -117,28 +133,56 @@ class QueueBench:
             self.pending_req = request
         push = self.outstanding() < WQ_DEPTH and self.rng.random() < push_rate
         dut.dp_wq_valid_i.value = int(push)
+        dp_entry = None
         if push:
-            entry = (entry_maker or self.random_entry)()
-            dut.dp_wq_entry_i.value = pack(entry, ENTRY_FIELDS)
-            self.entries.append(entry)
-            self.push_cycle.append(self.cycle)
+            dp_entry = (entry_maker or self.random_entry)()
+            dut.dp_wq_entry_i.value = pack(dp_entry, ENTRY_FIELDS)
+        if (self.gs_entry is None and self.outstanding() + int(push) < WQ_DEPTH
+                and self.rng.random() < gs_rate):
+            self.gs_entry = (gs_maker or self.random_entry)()
+            self.gs_offered = 0
+        dut.gs_wq_valid_i.value = int(self.gs_entry is not None)
+        if self.gs_entry is not None:
+            dut.gs_wq_entry_i.value = pack(self.gs_entry, ENTRY_FIELDS)
+        else:
+            dut.gs_wq_entry_i.value = self.rng.getrandbits(width_of(ENTRY_FIELDS))
         # Events of this cycle, after the grant: they may follow it at once.
         await Timer(1, unit="ns")
         await ReadOnly()
+        ready = int(dut.wq_gs_ready_o.value)
+        assert ready == int(not push), (
+            f"cycle {self.cycle}: second input ready {ready} with the datapath pushing {int(push)}")
+        if push:
+            self.entries.append(dp_entry)
+            self.push_cycle.append(self.cycle)
+            self.sources.append("dp")
+        if self.gs_entry is not None:
+            if ready:
+                self.entries.append(self.gs_entry)
+                self.push_cycle.append(self.cycle)
+                self.sources.append("gs")
+                self.gs_waits.append(self.gs_offered)
+                self.gs_entry = None
+            else:
+                self.gs_offered += 1
         if int(dut.wq_seq_credit_o.value):
             self.credits.append(self.cycle)
         if int(dut.wq_sched_retire_valid_o.value):
             self.retires.append((self.cycle, int(dut.wq_sched_retire_chan_o.value),
                                  int(dut.wq_sched_retire_aborted_o.value)))
         if int(dut.wq_sched_write_valid_o.value):
-            self.writes.append((self.cycle, int(dut.wq_sched_write_chan_o.value)))
+            self.writes.append((self.cycle, int(dut.wq_sched_write_chan_o.value),
+                                int(dut.wq_sched_write_inc_o.value)))
+        if int(dut.wq_sched_flag_valid_o.value):
+            self.flag_events.append((self.cycle, int(dut.wq_sched_flag_chan_o.value),
+                                     int(dut.wq_sched_flags_o.value)))
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
     async def drain(self, limit=400):
         for _ in range(limit):
-            if len(self.credits) == len(self.entries) and len(self.retires) == sum(
-                    e["last"] for e in self.entries):
+            if self.gs_entry is None and len(self.credits) == len(self.entries) and len(
+                    self.retires) == sum(e["last"] for e in self.entries):
                 break
             await self.step(push_rate=0.0, grant_rate=1.0)
         for _ in range(4):
@@ -169,9 +213,11 @@ class QueueBench:
         assert len(self.writes) == len(write_index), (
             f"{len(self.writes)} write events for {len(write_index)} writes")
         for grant_number, index in enumerate(write_index):
-            event_cycle, chan = self.writes[grant_number]
+            event_cycle, chan, inc = self.writes[grant_number]
             assert chan == entries[index]["chan"], (
                 f"write event {grant_number}: channel {chan}, entry has {entries[index]['chan']}")
+            assert inc == entries[index]["wr_inc"], (
+                f"write event {grant_number}: increment {inc}, entry has {entries[index]['wr_inc']}")
             assert self.grants[grant_number] <= event_cycle <= self.grants[grant_number] + 1, (
                 f"write event of entry {index} in cycle {event_cycle}, grant in "
                 f"{self.grants[grant_number]}")
@@ -186,6 +232,18 @@ class QueueBench:
                 f"retire {number}: channel {chan} aborted {aborted}, expected {want}")
             assert abs(event_cycle - self.credits[index]) <= 1, (
                 f"retire of entry {index} in cycle {event_cycle}, it left in {self.credits[index]}")
+        # Flag events: one per entry with flags, written or not, as it leaves.
+        flag_index = [i for i, e in enumerate(entries) if e.get("flags", 0)]
+        assert len(self.flag_events) == len(flag_index), (
+            f"{len(self.flag_events)} flag events for {len(flag_index)} entries with flags")
+        for number, index in enumerate(flag_index):
+            event_cycle, chan, flags = self.flag_events[number]
+            want = (entries[index]["chan"], entries[index]["flags"])
+            assert (chan, flags) == want, (
+                f"flag event {number}: channel {chan} flags {flags}, expected {want}")
+            assert abs(event_cycle - self.credits[index]) <= 1, (
+                f"flag event of entry {index} in cycle {event_cycle}, it left in "
+                f"{self.credits[index]}")
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
@@ -266,3 +324,78 @@ async def request_waits_immediately(dut):
         while len(bench.grants) < sum(e["write"] for e in bench.entries):
             await bench.step(push_rate=0.0, grant_rate=1.0)
     await bench.drain()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def two_inputs_in_order(dut):
+    """Both inputs under random rates and grants: entries leave in the order
+    they were accepted, whichever input they came from, with their write
+    increments and flags."""
+    bench = QueueBench(dut, random.Random(5))
+    await bench.start()
+    for push_rate, gs_rate, grant_rate in [(0.5, 0.5, 0.9), (0.9, 0.9, 0.3), (0.2, 1.0, 1.0),
+                                           (1.0, 1.0, 0.6), (0.0, 1.0, 0.5), (0.6, 0.3, 0.05),
+                                           (0.4, 0.8, 1.0)]:
+        for _ in range(2000):
+            await bench.step(push_rate, grant_rate, gs_rate=gs_rate)
+    await bench.drain()
+    assert bench.sources.count("gs") > 2000 and bench.sources.count("dp") > 2000, (
+        f"{bench.sources.count('gs')} second-input and {bench.sources.count('dp')} datapath entries")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def second_input_waits_for_datapath(dut):
+    """The second input's entry waits exactly while the datapath pushes and is
+    taken in the first cycle the datapath does not; it keeps its place behind
+    the datapath entries pushed meanwhile."""
+    bench = QueueBench(dut, random.Random(6))
+    await bench.start()
+    for round_index in range(150):
+        burst = bench.rng.randint(0, 5)
+        # Room for the burst and the waiting entry.
+        while bench.outstanding():
+            await bench.step(push_rate=0.0, grant_rate=1.0)
+        first = len(bench.entries)
+        for cycle in range(burst + 1):
+            await bench.step(push_rate=1.0 if cycle < burst else 0.0, grant_rate=0.0,
+                             gs_rate=1.0 if cycle == 0 else 0.0)
+        assert bench.gs_entry is None, f"round {round_index}: second-input entry still waiting"
+        assert bench.gs_waits[-1] == burst, (
+            f"round {round_index}: second-input entry waited {bench.gs_waits[-1]} cycles behind "
+            f"{burst} datapath pushes")
+        assert bench.sources[first:] == ["dp"] * burst + ["gs"], (
+            f"round {round_index}: accepted order {bench.sources[first:]}")
+        for _ in range(bench.rng.randint(0, 20)):
+            await bench.step(push_rate=0.3, grant_rate=bench.rng.choice([0.3, 1.0]), gs_rate=0.3)
+    await bench.drain()
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def write_increments_and_flags(dut):
+    """Gather/scatter-shaped entries from the second input: written runs with
+    their element counts, entries without a write that carry flags (a scatter
+    whose last elements were skipped), markers; every increment reported with
+    its write and every flag with its entry leaving, none for the others."""
+    bench = QueueBench(dut, random.Random(7))
+    await bench.start()
+    rng = bench.rng
+
+    def scatter_like():
+        kind = rng.choice(["run", "run", "skipped", "marker", "gather"])
+        entry = bench.random_entry()
+        if kind == "run":
+            entry.update(write=1, aborted=0, wr_inc=rng.randint(1, 64), flags=rng.choice([0, 2]))
+        elif kind == "skipped":
+            entry.update(write=0, aborted=0, wr_inc=rng.randint(1, 64), flags=2)
+        elif kind == "marker":
+            entry.update(write=0, last=1, aborted=1, flags=0)
+        else:
+            entry.update(write=1, aborted=0, wr_inc=1, flags=rng.choice([0, 1]))
+        return entry
+
+    for grant_rate in (1.0, 0.5, 0.1, 0.8):
+        for _ in range(1500):
+            await bench.step(push_rate=0.3, grant_rate=grant_rate, gs_rate=0.7,
+                             gs_maker=scatter_like)
+    await bench.drain()
+    assert len(bench.flag_events) > 500, f"only {len(bench.flag_events)} flag events"
