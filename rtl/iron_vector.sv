@@ -166,6 +166,9 @@ module iron_vector
   logic         [     NumSrc-1:0] arb_src_grant;
   pool_grant_t                    arb_pool_grant;
   pool_rsp_t                      pool_rsp;
+  logic                           pool_dp_valid_dec;
+  src_e                           pool_dp_src_dec;
+  cmd_tag_t                       pool_dp_tag_dec;
   logic                           init_done;
 
   // Global page sources
@@ -401,6 +404,9 @@ module iron_vector
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
       .pool_dp_rsp_i         (pool_rsp),
+      .pool_dp_valid_dec_i   (pool_dp_valid_dec),
+      .pool_dp_src_dec_i     (pool_dp_src_dec),
+      .pool_dp_tag_dec_i     (pool_dp_tag_dec),
       .sched_dp_info_i       (sched_dp_info),
       .dp_wq_valid_o         (dp_wq_valid),
       .dp_wq_entry_o         (dp_wq_entry),
@@ -492,10 +498,13 @@ module iron_vector
   iv_pool #(
       .NREG(NREG)
   ) u_pool (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_sync_n),
-      .arb_pool_grant_i(arb_pool_grant),
-      .pool_rsp_o      (pool_rsp)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .arb_pool_grant_i   (arb_pool_grant),
+      .pool_rsp_o         (pool_rsp),
+      .pool_dp_valid_dec_o(pool_dp_valid_dec),
+      .pool_dp_src_dec_o  (pool_dp_src_dec),
+      .pool_dp_tag_dec_o  (pool_dp_tag_dec)
   );
 
   // The gather/scatter unit is not wired yet.

@@ -1,7 +1,8 @@
-// Lane datapath: collects a step's operands from command read responses, then
-// EX1 (SIMD multiply, add/sub), EX2 (axpy add, dot tree into the channel's TMR
-// accumulator) and ENC (tail merge, Hsiao encode) into the write queue.
-// A signal suffixed _ex2 or _enc is held in the flops that feed that stage.
+// Lane datapath: registers the command fields of each read's channel from the
+// pool's decode-stage tag (DEC), collects a step's operands from the responses,
+// then EX1 (SIMD multiply, add/sub), EX2 (axpy add, dot sum into the channel's
+// TMR accumulator) and ENC (tail merge, Hsiao encode) into the write queue.
+// A signal suffixed _ex1_q, _ex2_q or _enc_q is held in the flops feeding that stage.
 module iv_lane_dp
   import iv_pkg::*;
 #(
@@ -11,6 +12,11 @@ module iv_lane_dp
     input  logic                  rst_ni,
     input  pool_rsp_t             pool_dp_rsp_i,
     input  cmd_info_t             sched_dp_info_i       [CHANNELS],
+    // The read in the pool's decode stage: its response is pool_dp_rsp_i in
+    // the next cycle.
+    input  logic                  pool_dp_valid_dec_i,
+    input  src_e                  pool_dp_src_dec_i,
+    input  cmd_tag_t              pool_dp_tag_dec_i,
     output logic                  dp_wq_valid_o,
     output wq_entry_t             dp_wq_entry_o,
     output logic                  dp_sched_abort_valid_o,
@@ -25,8 +31,6 @@ module iv_lane_dp
   localparam int unsigned Lanes8 = Bytes;
   localparam int unsigned Lanes16 = Halves;
   localparam int unsigned ProdW = 2 * DataW;  // SIMD multiplier output
-  localparam int unsigned Sum8W = 2 * ByteW + 3;  // eight int8 products
-  localparam int unsigned Sum16W = 2 * HalfW + 2;  // four int16 products
 
   // ---------------------------------------------------------------------------
   // Lane-wise arithmetic, modulo 2^EW per lane
@@ -61,44 +65,57 @@ module iv_lane_dp
     return (exe == EXE_ADD) || (exe == EXE_SUB) || (exe == EXE_MUL) || (exe == EXE_AXPY);
   endfunction
 
+  // One-hot source of an operand word in EX1: the scalar in every lane, the
+  // response itself, or a word the collector holds.
+  typedef struct packed {
+    logic scalar;
+    logic rsp;
+    logic col_vs1;
+    logic col_vs2;
+  } opnd_sel_t;
+
+  // The second operand is the scalar, or vs1 again when both sources are the
+  // same group (it was read once), or the vs2 word; each word is the response
+  // when the response is that operand's read, else the collector's copy.
+  function automatic opnd_sel_t opnd_select(input logic use_scalar, input logic same_source,
+                                            input opnd_e opnd);
+    opnd_sel_t sel;
+    sel = '0;
+    if (use_scalar) begin
+      sel.scalar = 1'b1;
+    end else if (same_source) begin
+      sel.rsp     = (opnd == OPND_VS1);
+      sel.col_vs1 = (opnd != OPND_VS1);
+    end else begin
+      sel.rsp     = (opnd == OPND_VS2);
+      sel.col_vs2 = (opnd != OPND_VS2);
+    end
+    return sel;
+  endfunction
+
+  function automatic logic [DataW-1:0] opnd_word(
+      input opnd_sel_t sel, input logic [DataW-1:0] scalar_word, input logic [DataW-1:0] rsp_word,
+      input logic [DataW-1:0] col_vs1_word, input logic [DataW-1:0] col_vs2_word);
+    return ({DataW{sel.scalar}} & scalar_word) | ({DataW{sel.rsp}} & rsp_word) |
+        ({DataW{sel.col_vs1}} & col_vs1_word) | ({DataW{sel.col_vs2}} & col_vs2_word);
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // EX1: operand collection (the response cycle), SIMD multiply, add/sub
+  // DEC: the command fields of the read in the pool's decode stage
   // ---------------------------------------------------------------------------
-  cmd_tag_t              rsp_tag_ex1;
-  logic                  rsp_cmd_ex1;
-  logic                  step_valid_ex1;
-  cmd_info_t             info_ex1;
-  logic                  same_source_ex1;
-  logic                  bcast_rhs_ex1;
-  logic                  elementwise_ex1;
-  logic      [DataW-1:0] scalar_bcast_ex1;
-  logic      [DataW-1:0] vs1_word_ex1;
-  logic      [DataW-1:0] vs2_word_ex1;
-  logic      [DataW-1:0] opb_ex1;
-  logic      [DataW-1:0] mul_rhs_ex1;
-  logic      [ProdW-1:0] prod_ex1;
-  logic      [DataW-1:0] alu_ex1;
-  logic                  poison_ex1;
-  logic      [Bytes-1:0] lane_mask_ex1;
+  // The pool shows a read's tag one cycle before its response, so the
+  // channel's fields and the pre-decoded operand selects are registered here
+  // and EX1 starts from flops, with no channel multiplexer in front of the
+  // multiplier.
+  logic                     cmd_dec;
+  cmd_info_t                info_dec;
+  logic                     same_source_dec;
+  logic                     bcast_rhs_dec;
+  logic      [CHANNELS-1:0] chan_same_source;
+  logic      [CHANNELS-1:0] chan_bcast_rhs;
+  logic      [   Bytes-1:0] lane_mask_dec;
 
-  // Collector: words of the step's earlier reads wait here for the step_end
-  // response. A VS1 response always opens a new step, so a step abandoned by
-  // an abort leaves nothing behind.
-  logic      [DataW-1:0] col_vs1_q;
-  logic      [DataW-1:0] col_vs2_q;
-  logic                  col_poison_q;
-  logic                  col_vs1_en;
-  logic                  col_vs2_en;
-  logic                  col_poison_en;
-
-  assign rsp_tag_ex1    = pool_dp_rsp_i.tag;
-  assign rsp_cmd_ex1    = pool_dp_rsp_i.valid && (pool_dp_rsp_i.src == SRC_CMD);
-  assign step_valid_ex1 = rsp_cmd_ex1 && rsp_tag_ex1.step_end;
-
-  // Operand selects are decoded per channel, in parallel with the channel
-  // multiplexer, to keep them off the path into the multiplier.
-  logic [CHANNELS-1:0] chan_same_source;
-  logic [CHANNELS-1:0] chan_bcast_rhs;
+  assign cmd_dec = pool_dp_valid_dec_i && (pool_dp_src_dec_i == SRC_CMD);
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_chan_decode
     assign chan_same_source[chan] = !sched_dp_info_i[chan].scalar_form &&
@@ -108,17 +125,85 @@ module iv_lane_dp
   end
 
   always_comb begin
-    info_ex1 = sched_dp_info_i[0];
-    same_source_ex1 = chan_same_source[0];
-    bcast_rhs_ex1 = chan_bcast_rhs[0];
+    info_dec = sched_dp_info_i[0];
+    same_source_dec = chan_same_source[0];
+    bcast_rhs_dec = chan_bcast_rhs[0];
     for (int unsigned chan_index = 1; chan_index < CHANNELS; chan_index++) begin
-      if (rsp_tag_ex1.chan == ChanW'(chan_index)) begin
-        info_ex1 = sched_dp_info_i[chan_index];
-        same_source_ex1 = chan_same_source[chan_index];
-        bcast_rhs_ex1 = chan_bcast_rhs[chan_index];
+      if (pool_dp_tag_dec_i.chan == ChanW'(chan_index)) begin
+        info_dec = sched_dp_info_i[chan_index];
+        same_source_dec = chan_same_source[chan_index];
+        bcast_rhs_dec = chan_bcast_rhs[chan_index];
       end
     end
   end
+
+  // Valid lanes of the step, one bit per byte: all in every step but the
+  // last, the first last_lanes elements in the last.
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < Bytes; byte_index++) begin
+      if (info_dec.ew16) begin
+        lane_mask_dec[byte_index] = !pool_dp_tag_dec_i.last ||
+            (LaneCntW'(byte_index / (HalfW / ByteW)) < info_dec.last_lanes);
+      end else begin
+        lane_mask_dec[byte_index] = !pool_dp_tag_dec_i.last ||
+            (LaneCntW'(byte_index) < info_dec.last_lanes);
+      end
+    end
+  end
+
+  // DEC -> EX1 register. Datapath flops: they steer operands only and are
+  // used only with the command response that follows, so no reset.
+  logic                  ew16_ex1_q;
+  exe_e                  exe_ex1_q;
+  logic                  elementwise_ex1_q;
+  logic                  sub_ex1_q;
+  logic      [DataW-1:0] scalar_word_ex1_q;
+  logic      [Bytes-1:0] lane_mask_ex1_q;
+  logic                  vs1_rsp_ex1_q;
+  opnd_sel_t             opb_sel_ex1_q;
+  opnd_sel_t             mul_sel_ex1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_dec) begin
+      ew16_ex1_q <= info_dec.ew16;
+      exe_ex1_q <= info_dec.exe;
+      elementwise_ex1_q <= is_elementwise(info_dec.exe);
+      sub_ex1_q <= (info_dec.exe == EXE_SUB);
+      scalar_word_ex1_q <= info_dec.ew16 ? {Halves{info_dec.scalar[HalfW-1:0]}} :
+          {Bytes{info_dec.scalar[ByteW-1:0]}};
+      lane_mask_ex1_q <= lane_mask_dec;
+      vs1_rsp_ex1_q <= (pool_dp_tag_dec_i.opnd == OPND_VS1);
+      opb_sel_ex1_q <= opnd_select(info_dec.scalar_form, same_source_dec, pool_dp_tag_dec_i.opnd);
+      mul_sel_ex1_q <= opnd_select(bcast_rhs_dec, same_source_dec, pool_dp_tag_dec_i.opnd);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EX1: operand collection (the response cycle), SIMD multiply, add/sub
+  // ---------------------------------------------------------------------------
+  cmd_tag_t             rsp_tag_ex1;
+  logic                 rsp_cmd_ex1;
+  logic                 step_valid_ex1;
+  logic     [DataW-1:0] vs1_word_ex1;
+  logic     [DataW-1:0] opb_ex1;
+  logic     [DataW-1:0] mul_rhs_ex1;
+  logic     [ProdW-1:0] prod_ex1;
+  logic     [DataW-1:0] alu_ex1;
+  logic                 poison_ex1;
+
+  // Collector: words of the step's earlier reads wait here for the step_end
+  // response. A VS1 response always opens a new step, so a step abandoned by
+  // an abort leaves nothing behind.
+  logic     [DataW-1:0] col_vs1_q;
+  logic     [DataW-1:0] col_vs2_q;
+  logic                 col_poison_q;
+  logic                 col_vs1_en;
+  logic                 col_vs2_en;
+  logic                 col_poison_en;
+
+  assign rsp_tag_ex1    = pool_dp_rsp_i.tag;
+  assign rsp_cmd_ex1    = pool_dp_rsp_i.valid && (pool_dp_rsp_i.src == SRC_CMD);
+  assign step_valid_ex1 = rsp_cmd_ex1 && rsp_tag_ex1.step_end;
 
   assign col_vs1_en = rsp_cmd_ex1 && !rsp_tag_ex1.step_end && (rsp_tag_ex1.opnd == OPND_VS1);
   assign col_vs2_en = rsp_cmd_ex1 && !rsp_tag_ex1.step_end && (rsp_tag_ex1.opnd == OPND_VS2);
@@ -154,55 +239,61 @@ module iv_lane_dp
       .mismatch_o(col_poison_mismatch)
   );
 
-  // The step_end response supplies its own word directly.
-  assign vs1_word_ex1 = (rsp_tag_ex1.opnd == OPND_VS1) ? pool_dp_rsp_i.data : col_vs1_q;
-  assign vs2_word_ex1 = (rsp_tag_ex1.opnd == OPND_VS2) ? pool_dp_rsp_i.data : col_vs2_q;
   assign poison_ex1 = pool_dp_rsp_i.uncorrectable ||
       ((rsp_tag_ex1.opnd != OPND_VS1) && col_poison_q);
 
-  // Second operand: the scalar in every lane, vs1 again when both sources are
-  // the same group (it was read once), or the vs2 word.
-  assign elementwise_ex1 = is_elementwise(info_ex1.exe);
-  assign scalar_bcast_ex1 = info_ex1.ew16 ? {Halves{info_ex1.scalar[HalfW-1:0]}} :
-      {Bytes{info_ex1.scalar[ByteW-1:0]}};
-
-  always_comb begin
-    if (info_ex1.scalar_form) begin
-      opb_ex1 = scalar_bcast_ex1;
-    end else if (same_source_ex1) begin
-      opb_ex1 = vs1_word_ex1;
-    end else begin
-      opb_ex1 = vs2_word_ex1;
-    end
-  end
-
+  // Operands: one AND-OR level from the response data, all selects from flops.
   // AXPY multiplies the scalar a by vs1 and adds vs2 in EX2.
-  assign mul_rhs_ex1 = bcast_rhs_ex1 ? scalar_bcast_ex1 : (same_source_ex1 ? vs1_word_ex1 :
-      vs2_word_ex1);
+  assign vs1_word_ex1 = vs1_rsp_ex1_q ? pool_dp_rsp_i.data : col_vs1_q;
+  assign opb_ex1 = opnd_word(
+      opb_sel_ex1_q, scalar_word_ex1_q, pool_dp_rsp_i.data, col_vs1_q, col_vs2_q
+  );
+  assign mul_rhs_ex1 = opnd_word(
+      mul_sel_ex1_q, scalar_word_ex1_q, pool_dp_rsp_i.data, col_vs1_q, col_vs2_q
+  );
 
   iv_simd_mul u_simd_mul (
-      .ew16_i(info_ex1.ew16),
+      .ew16_i(ew16_ex1_q),
       .lhs_i (vs1_word_ex1),
       .rhs_i (mul_rhs_ex1),
       .prod_o(prod_ex1)
   );
 
-  assign alu_ex1 = (info_ex1.exe == EXE_SUB) ? simd_sub(
-      vs1_word_ex1, opb_ex1, info_ex1.ew16
+  assign alu_ex1 = sub_ex1_q ? simd_sub(
+      vs1_word_ex1, opb_ex1, ew16_ex1_q
   ) : simd_add(
-      vs1_word_ex1, opb_ex1, info_ex1.ew16
+      vs1_word_ex1, opb_ex1, ew16_ex1_q
   );
 
-  // Valid lanes of the step, one bit per byte: all in every step but the
-  // last, the first last_lanes elements in the last.
+  // Dot product terms in offset binary: a signed w-bit product equals the
+  // same bits with the sign bit inverted, read unsigned, minus 2^(w-1). The
+  // terms then need no sign extension (which would load every product's sign
+  // bit with all the upper bits of the sum), and the offsets of the step's
+  // valid terms are summed here into one bias word. Term j is element j's
+  // product (int8) or, for even j, lane j/2's product (int16).
+  logic [ Bytes-1:0] dot_term8_en_ex1;
+  logic [Halves-1:0] dot_term16_en_ex1;
+  logic [  AccW-1:0] dot_offset_ex1;
+
   always_comb begin
-    for (int unsigned byte_index = 0; byte_index < Bytes; byte_index++) begin
-      if (info_ex1.ew16) begin
-        lane_mask_ex1[byte_index] = !rsp_tag_ex1.last ||
-            (LaneCntW'(byte_index / (HalfW / ByteW)) < info_ex1.last_lanes);
-      end else begin
-        lane_mask_ex1[byte_index] = !rsp_tag_ex1.last ||
-            (LaneCntW'(byte_index) < info_ex1.last_lanes);
+    for (int unsigned elem = 0; elem < Bytes; elem++) begin
+      dot_term8_en_ex1[elem] = !ew16_ex1_q && lane_mask_ex1_q[elem];
+    end
+    for (int unsigned lane = 0; lane < Halves; lane++) begin
+      dot_term16_en_ex1[lane] = ew16_ex1_q && lane_mask_ex1_q[lane*(HalfW/ByteW)];
+    end
+  end
+
+  always_comb begin
+    dot_offset_ex1 = '0;
+    for (int unsigned elem = 0; elem < Bytes; elem++) begin
+      if (dot_term8_en_ex1[elem]) begin
+        dot_offset_ex1 = dot_offset_ex1 + (AccW'(1) << (2 * ByteW - 1));
+      end
+    end
+    for (int unsigned lane = 0; lane < Halves; lane++) begin
+      if (dot_term16_en_ex1[lane]) begin
+        dot_offset_ex1 = dot_offset_ex1 + (AccW'(1) << (2 * HalfW - 1));
       end
     end
   end
@@ -228,6 +319,9 @@ module iv_lane_dp
   // sum): decoded here so EX2 selects the running sum straight from flops.
   logic [CHANNELS-1:0] acc_sel_ex2_q;
   logic [CHANNELS-1:0] acc_sel_ex1;
+  logic [   Bytes-1:0] dot_term8_en_ex2_q;
+  logic [  Halves-1:0] dot_term16_en_ex2_q;
+  logic [    AccW-1:0] dot_bias_ex2_q;
 
   // Stage valid bits are TMR registers: an upset one would push a phantom
   // entry (no credit behind it) or lose a step's entry (and its retirement).
@@ -256,20 +350,23 @@ module iv_lane_dp
   // Datapath flops: qualified by step_valid_ex2_q, no reset needed.
   always_ff @(posedge clk_i) begin
     if (step_valid_ex1) begin
-      exe_ex2_q         <= info_ex1.exe;
-      ew16_ex2_q        <= info_ex1.ew16;
-      elementwise_ex2_q <= elementwise_ex1;
-      chan_ex2_q        <= rsp_tag_ex1.chan;
-      dest_ex2_q        <= rsp_tag_ex1.dest;
-      first_ex2_q       <= rsp_tag_ex1.first;
-      last_ex2_q        <= rsp_tag_ex1.last;
-      poison_ex2_q      <= poison_ex1;
-      prod_ex2_q        <= prod_ex1;
-      alu_ex2_q         <= alu_ex1;
-      addend_ex2_q      <= opb_ex1;
-      vd_word_ex2_q     <= pool_dp_rsp_i.data;
-      lane_mask_ex2_q   <= lane_mask_ex1;
-      acc_sel_ex2_q     <= acc_sel_ex1;
+      exe_ex2_q           <= exe_ex1_q;
+      ew16_ex2_q          <= ew16_ex1_q;
+      elementwise_ex2_q   <= elementwise_ex1_q;
+      chan_ex2_q          <= rsp_tag_ex1.chan;
+      dest_ex2_q          <= rsp_tag_ex1.dest;
+      first_ex2_q         <= rsp_tag_ex1.first;
+      last_ex2_q          <= rsp_tag_ex1.last;
+      poison_ex2_q        <= poison_ex1;
+      prod_ex2_q          <= prod_ex1;
+      alu_ex2_q           <= alu_ex1;
+      addend_ex2_q        <= opb_ex1;
+      vd_word_ex2_q       <= pool_dp_rsp_i.data;
+      lane_mask_ex2_q     <= lane_mask_ex1_q;
+      acc_sel_ex2_q       <= acc_sel_ex1;
+      dot_term8_en_ex2_q  <= dot_term8_en_ex1;
+      dot_term16_en_ex2_q <= dot_term16_en_ex1;
+      dot_bias_ex2_q      <= '0 - dot_offset_ex1;
     end
   end
 
@@ -351,37 +448,38 @@ module iv_lane_dp
     endcase
   end
 
-  // Dot product: balanced trees over the valid lanes' products, then the
-  // channel's running sum (restarted by the command's first step).
-  logic signed [ 2*ByteW-1:0] dot_prod8_ex2 [  Lanes8];
-  logic signed [ 2*HalfW-1:0] dot_prod16_ex2[ Lanes16];
-  logic signed [   Sum8W-1:0] dot_sum8_ex2;
-  logic signed [  Sum16W-1:0] dot_sum16_ex2;
-  logic signed [    AccW-1:0] dot_tree_ex2;
-  logic        [    AccW-1:0] acc_prev_ex2;
-  logic        [    AccW-1:0] dot_sum_ex2;
-  logic        [    AccW-1:0] acc_q         [CHANNELS];
-  logic        [CHANNELS-1:0] acc_mismatch;
+  // Dot product: the valid terms, their bias and the channel's running sum
+  // (restarted by the command's first step) in one sum, which synthesis
+  // builds as a carry-save tree with a single carry-propagate add at its end.
+  logic [ 2*HalfW-1:0] dot_lane16_ex2[  Halves];
+  logic [ 2*HalfW-1:0] dot_term_ex2  [   Bytes];
+  logic [    AccW-1:0] acc_prev_ex2;
+  logic [    AccW-1:0] dot_sum_ex2;
+  logic [    AccW-1:0] acc_q         [CHANNELS];
+  logic [CHANNELS-1:0] acc_mismatch;
+
+  // The sign bit flips by an XOR with the constant 2^(w-1).
+  localparam logic [HalfW-1:0] SignFlip8 = HalfW'(1) << (HalfW - 1);
+  localparam logic [2*HalfW-1:0] SignFlip16 = (2 * HalfW)'(1) << (2 * HalfW - 1);
 
   always_comb begin
-    for (int unsigned lane = 0; lane < Lanes8; lane++) begin
-      dot_prod8_ex2[lane] = lane_mask_ex2_q[lane] ? prod_ex2_q[lane*HalfW+:HalfW] : '0;
+    for (int unsigned lane = 0; lane < Halves; lane++) begin
+      dot_lane16_ex2[lane] = {(2 * HalfW) {dot_term16_en_ex2_q[lane]}} &
+          (prod_ex2_q[lane*2*HalfW+:2*HalfW] ^ SignFlip16);
     end
-    for (int unsigned lane = 0; lane < Lanes16; lane++) begin
-      dot_prod16_ex2[lane] = lane_mask_ex2_q[lane*(HalfW/ByteW)] ? prod_ex2_q[lane*2*HalfW+:2*HalfW] : '0;
+    for (int unsigned elem = 0; elem < Bytes; elem++) begin
+      dot_term_ex2[elem] = {
+        {HalfW{1'b0}},
+        {HalfW{dot_term8_en_ex2_q[elem]}} & (prod_ex2_q[elem*HalfW+:HalfW] ^ SignFlip8)
+      };
+    end
+    for (int unsigned lane = 0; lane < Halves; lane++) begin
+      dot_term_ex2[2*lane] = dot_term_ex2[2*lane] | dot_lane16_ex2[lane];
     end
   end
 
-  assign dot_sum8_ex2 = ((Sum8W'(dot_prod8_ex2[0]) + Sum8W'(dot_prod8_ex2[1])) +
-                         (Sum8W'(dot_prod8_ex2[2]) + Sum8W'(dot_prod8_ex2[3]))) +
-      ((Sum8W'(dot_prod8_ex2[4]) + Sum8W'(dot_prod8_ex2[5])) +
-       (Sum8W'(dot_prod8_ex2[6]) + Sum8W'(dot_prod8_ex2[7])));
-  assign dot_sum16_ex2 = (Sum16W'(dot_prod16_ex2[0]) + Sum16W'(dot_prod16_ex2[1])) +
-      (Sum16W'(dot_prod16_ex2[2]) + Sum16W'(dot_prod16_ex2[3]));
-  assign dot_tree_ex2 = ew16_ex2_q ? AccW'(dot_sum16_ex2) : AccW'(dot_sum8_ex2);
-
   // AND-OR select from the registered one-hot: no decode or priority chain in
-  // front of the 48-bit add, the stage's critical path.
+  // front of the sum.
   always_comb begin
     acc_prev_ex2 = '0;
     for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
@@ -389,7 +487,12 @@ module iv_lane_dp
     end
   end
 
-  assign dot_sum_ex2 = acc_prev_ex2 + dot_tree_ex2;
+  always_comb begin
+    dot_sum_ex2 = acc_prev_ex2 + dot_bias_ex2_q;
+    for (int unsigned elem = 0; elem < Bytes; elem++) begin
+      dot_sum_ex2 = dot_sum_ex2 + AccW'(dot_term_ex2[elem]);
+    end
+  end
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_acc
     logic acc_en;
@@ -511,7 +614,7 @@ module iv_lane_dp
     dp_wq_entry_o.codeword = codeword_enc;
   end
 
-  // Response and command fields this unit has no use for.
+  // Response, tag and command fields this unit has no use for.
   logic unused_inputs;
   assign unused_inputs = ^{
       pool_dp_rsp_i.addr,
@@ -519,12 +622,15 @@ module iv_lane_dp
       pool_dp_rsp_i.corrected,
       pool_dp_rsp_i.syndrome,
       pool_dp_rsp_i.stale,
-      info_ex1.tag,
-      info_ex1.scalar[ScalarW-1:HalfW],
-      info_ex1.vd_head,
-      info_ex1.vs1_head,
-      info_ex1.vs2_head,
-      info_ex1.nsteps
+      pool_dp_tag_dec_i.dest,
+      pool_dp_tag_dec_i.first,
+      pool_dp_tag_dec_i.step_end,
+      info_dec.tag,
+      info_dec.scalar[ScalarW-1:HalfW],
+      info_dec.vd_head,
+      info_dec.vs1_head,
+      info_dec.vs2_head,
+      info_dec.nsteps
   };
 
 endmodule

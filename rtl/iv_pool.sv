@@ -1,6 +1,7 @@
 // Register pool: the SRAM macros behind their wrapper, read capture flops and
 // SECDED decode. A read granted in cycle t is captured at the end of t+1 and
-// its corrected response is visible in t+3; writes produce no response.
+// its corrected response is visible in t+3; writes produce no response. The
+// read's source and tag are shown a cycle early, in t+2, while it decodes.
 module iv_pool
   import iv_pkg::*;
 #(
@@ -9,7 +10,12 @@ module iv_pool
     input  logic        clk_i,
     input  logic        rst_ni,
     input  pool_grant_t arb_pool_grant_i,
-    output pool_rsp_t   pool_rsp_o
+    output pool_rsp_t   pool_rsp_o,
+    // The read in the decode stage, straight from the capture flops, so the
+    // lane datapath can set up its selects for the response of the next cycle.
+    output logic        pool_dp_valid_dec_o,
+    output src_e        pool_dp_src_dec_o,
+    output cmd_tag_t    pool_dp_tag_dec_o
 );
 
   // What travels with a read from the port to the response.
@@ -97,6 +103,10 @@ module iv_pool
 
   assign write_hit_rdc = read_valid_rdc_q && grant_write &&
       (arb_pool_grant_i.addr == read_rdc_q.addr);
+
+  assign pool_dp_valid_dec_o = read_valid_rdc_q;
+  assign pool_dp_src_dec_o = read_rdc_q.src;
+  assign pool_dp_tag_dec_o = read_rdc_q.tag;
 
   // ---------------------------------------------------------------------------
   // DEC: syndrome and correction, registered response

@@ -1,6 +1,7 @@
 // Lane datapath invariants: one write-queue entry per step at a fixed latency,
 // entry kinds derived per channel from the response stream, one abort per
-// command, and the scheduler's command information behind every response.
+// command, the decode-stage tag ahead of every response, and the scheduler's
+// command information behind every response from its decode stage on.
 module iv_lane_dp_checker
   import iv_pkg::*;
 #(
@@ -10,6 +11,9 @@ module iv_lane_dp_checker
     input logic                    rst_ni,
     input pool_rsp_t               pool_dp_rsp_i,
     input cmd_info_t               sched_dp_info_i       [CHANNELS],
+    input logic                    pool_dp_valid_dec_i,
+    input src_e                    pool_dp_src_dec_i,
+    input cmd_tag_t                pool_dp_tag_dec_i,
     input logic                    dp_wq_valid_o,
     input wq_entry_t               dp_wq_entry_o,
     input logic                    dp_sched_abort_valid_o,
@@ -17,20 +21,30 @@ module iv_lane_dp_checker
     input logic      [DataW/8-1:0] keep_new_enc_q
 );
 
-  // Checks run once a reset has been seen. Verilator can fire a clock edge at
-  // time zero on random initial values, before the bench drives any reset; the
-  // wide key makes a random initial value that looks armed vanishingly rare.
-  // (Naming rst_ni directly in a property beside its asynchronous flops also
-  // makes the lint report it as both a synchronous and an asynchronous net.)
+  // Reset-seen guard: the checks run only after a clock edge has seen the
+  // reset and rst_ni is high again, so the random initial state before the
+  // first reset never fires one. The reset loads seen_q asynchronously and the
+  // next clock edge with seen_q loaded arms arm_q; sampling rst_ni itself in
+  // clocked logic would make it both a synchronous and an asynchronous net.
+  // The wide keys make a random initial value that looks loaded or armed
+  // vanishingly rare.
+  localparam logic [31:0] SeenKey = 32'hC3A5_5A3C;
   localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
+  logic [31:0] seen_q;
   logic [31:0] arm_q;
   logic        checks_off;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arm_q <= ArmKey;
+      seen_q <= SeenKey;
     end else begin
-      arm_q <= arm_q;
+      seen_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seen_q == SeenKey) begin
+      arm_q <= ArmKey;
     end
   end
 
@@ -230,6 +244,48 @@ module iv_lane_dp_checker
       rsp_cmd && (pool_dp_rsp_i.tag.opnd != OPND_VS1) |-> step_open_q &&
       (rsp_chan == step_chan_q) && (pool_dp_rsp_i.tag.dest == step_dest_q));
 
+  // ---------------------------------------------------------------------------
+  // The decode-stage tag leads every command response by one cycle
+  // ---------------------------------------------------------------------------
+  // The datapath registers its selects from the decode-stage tag and the
+  // channel's information in that cycle; both must be the response's own.
+  logic      dec_cmd;
+  logic      dec_cmd_q;
+  cmd_tag_t  dec_tag_q;
+  cmd_info_t dec_info_q;
+
+  assign dec_cmd = pool_dp_valid_dec_i && (pool_dp_src_dec_i == SRC_CMD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_cmd_q <= 1'b0;
+    end else begin
+      dec_cmd_q <= dec_cmd;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_cmd) begin
+      dec_tag_q <= pool_dp_tag_dec_i;
+      for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+        if (pool_dp_tag_dec_i.chan == ChanW'(chan_index)) begin
+          dec_info_q <= sched_dp_info_i[chan_index];
+        end
+      end
+    end
+  end
+
+  a_dec_leads_response :
+  assert property (@(posedge clk_i) disable iff (checks_off) rsp_cmd == dec_cmd_q);
+
+  a_dec_tag_is_response_tag :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_cmd |-> (pool_dp_rsp_i.tag == dec_tag_q));
+
+  a_info_from_dec :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      rsp_checked |-> (dec_info_q == rsp_info));
+
   // Stage one: after the response cycle (the abort is reported here).
   logic                 s1_valid_q;
   logic  [   ChanW-1:0] s1_chan_q;
@@ -373,6 +429,9 @@ bind iv_lane_dp iv_lane_dp_checker #(
     .rst_ni                (rst_ni),
     .pool_dp_rsp_i         (pool_dp_rsp_i),
     .sched_dp_info_i       (sched_dp_info_i),
+    .pool_dp_valid_dec_i   (pool_dp_valid_dec_i),
+    .pool_dp_src_dec_i     (pool_dp_src_dec_i),
+    .pool_dp_tag_dec_i     (pool_dp_tag_dec_i),
     .dp_wq_valid_o         (dp_wq_valid_o),
     .dp_wq_entry_o         (dp_wq_entry_o),
     .dp_sched_abort_valid_o(dp_sched_abort_valid_o),

@@ -1,6 +1,7 @@
 // Pool invariants: every read answered exactly three cycles after its grant
-// with its source, address and tag; stale set exactly when a write to the
-// address was granted while the read was in flight; consistent ECC flags.
+// with its source, address and tag, and shown in the decode stage a cycle
+// before; stale set exactly when a write to the address was granted while the
+// read was in flight; consistent ECC flags.
 module iv_pool_checker
   import iv_pkg::*;
 #(
@@ -9,14 +10,40 @@ module iv_pool_checker
     input logic        clk_i,
     input logic        rst_ni,
     input pool_grant_t arb_pool_grant_i,
-    input pool_rsp_t   pool_rsp_o
+    input pool_rsp_t   pool_rsp_o,
+    input logic        pool_dp_valid_dec_o,
+    input src_e        pool_dp_src_dec_o,
+    input cmd_tag_t    pool_dp_tag_dec_o
 );
 
-  // Reset alias: the properties disable on it rather than on the
-  // asynchronous reset net itself.
-  logic reset_active;
+  // Reset-seen guard: the checks run only after a clock edge has seen the
+  // reset and rst_ni is high again, so the random initial state before the
+  // first reset never fires one. The reset loads seen_q asynchronously and the
+  // next clock edge with seen_q loaded arms arm_q; sampling rst_ni itself in
+  // clocked logic would make it both a synchronous and an asynchronous net.
+  // The wide keys make a random initial value that looks loaded or armed
+  // vanishingly rare.
+  localparam logic [31:0] SeenKey = 32'h6B2D_D2B6;
+  localparam logic [31:0] ArmKey = 32'h9001_C0DE;
+  logic [31:0] seen_q;
+  logic [31:0] arm_q;
+  logic        reset_active;
 
-  assign reset_active = !rst_ni;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= SeenKey;
+    end else begin
+      seen_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seen_q == SeenKey) begin
+      arm_q <= ArmKey;
+    end
+  end
+
+  assign reset_active = !rst_ni || (arm_q != ArmKey);
 
   localparam int unsigned ReadLatency = 3;
 
@@ -72,6 +99,16 @@ module iv_pool_checker
 
   a_read_latency :
   assert property (@(posedge clk_i) disable iff (reset_active) pool_rsp_o.valid == expected.valid);
+
+  // The decode stage holds the read granted two cycles ago.
+  a_dec_valid :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      pool_dp_valid_dec_o == flight_q[ReadLatency-2].valid);
+
+  a_dec_info :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      pool_dp_valid_dec_o |-> (pool_dp_src_dec_o == flight_q[ReadLatency-2].src) &&
+      (pool_dp_tag_dec_o == flight_q[ReadLatency-2].tag));
 
   a_response_info :
   assert property (@(posedge clk_i) disable iff (reset_active)

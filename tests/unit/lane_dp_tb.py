@@ -1,7 +1,8 @@
 """cocotb tests of iv_lane_dp. The bench plays the sequencer and the pool,
 feeding command responses step by step (channels interleaved by slices, other
-requesters' responses and idle cycles between), and checks every write-queue
-entry and abort against the reference model; dot and axpy also against NumPy."""
+requesters' responses and idle cycles between), each with its decode-stage tag
+one cycle ahead as the pool gives it, and checks every write-queue entry and
+abort against the reference model; dot and axpy also against NumPy."""
 import random
 import sys
 from pathlib import Path
@@ -25,7 +26,12 @@ WORD_MASK = (1 << VLEN) - 1
 # t + 1 and ENC in t + 2, where the datapath hands its entry to the write
 # queue; the queue shows it in t + 3 (the spec's "three cycles later").
 ENTRY_LATENCY = 2
+# The pool shows a read's source and tag in its decode stage, one cycle before
+# the read's response.
+DEC_LEAD = 1
 SRC_CMD = 5
+# Responses of every other requester, the gather/scatter unit's included.
+OTHER_SOURCES = (0, 1, 2, 3, 4, 6)
 OPND_VS1, OPND_VS2, OPND_VD = 0, 1, 2
 EXE = {model.OP_ADD: 0, model.OP_SUB: 1, model.OP_MUL: 2, model.OP_AXPY: 3, model.OP_DOT: 4}
 ACC_BITS = 48
@@ -39,8 +45,8 @@ TAG_FIELDS = [("chan", 3), ("opnd", 2), ("dest", 13), ("first", 1), ("last", 1),
 RSP_FIELDS = [("valid", 1), ("src", 3), ("addr", 13), ("tag", 21), ("data", 64),
               ("codeword", 72), ("corrected", 1), ("uncorrectable", 1), ("syndrome", 8),
               ("stale", 1)]
-ENTRY_FIELDS = [("write", 1), ("last", 1), ("aborted", 1), ("chan", 3), ("addr", 13),
-                ("codeword", 72)]
+ENTRY_FIELDS = [("write", 1), ("last", 1), ("aborted", 1), ("flags", 2), ("wr_inc", 13),
+                ("chan", 3), ("addr", 13), ("codeword", 72)]
 
 # Regions of the bench's virtual pool (the datapath never sees addresses
 # except as the destination it echoes), far enough apart for 1024 steps.
@@ -158,18 +164,20 @@ class Job:
                 self.steps = self.steps[:min(self.nsteps, step + 1 + cut_after_poison)]
 
     def expected_entry(self, step):
-        """The entry of one delivered step, or None for fields not checked."""
+        """The fields checked in the entry of one delivered step. The
+        specification's write unit of an element-wise or dot command is one
+        register (wr_inc 1) and they raise no sticky flag."""
         dot = self.info["exe"] == EXE[model.OP_DOT]
         last = step == self.nsteps - 1
         if self.poison is not None and step >= self.poison[0]:
             if step == self.poison[0]:
-                return {"write": 0, "last": 1, "aborted": 1, "chan": self.chan}
-            return {"write": 0, "last": 0, "chan": self.chan}
+                return {"write": 0, "last": 1, "aborted": 1, "flags": 0, "chan": self.chan}
+            return {"write": 0, "last": 0, "flags": 0, "chan": self.chan}
         if dot and not last:
-            return {"write": 0, "last": 0, "aborted": 0, "chan": self.chan}
+            return {"write": 0, "last": 0, "aborted": 0, "flags": 0, "chan": self.chan}
         addr, word = self.writes[0 if dot else step]
-        return {"write": 1, "last": int(last), "aborted": 0, "chan": self.chan, "addr": addr,
-                "codeword": hsiao.encode(word)}
+        return {"write": 1, "last": int(last), "aborted": 0, "flags": 0, "wr_inc": 1,
+                "chan": self.chan, "addr": addr, "codeword": hsiao.encode(word)}
 
 
 def numpy_check(job):
@@ -208,14 +216,25 @@ class DpBench:
         self.aborts = []       # (chan, first cycle allowed, last cycle allowed)
         self.seen_aborts = []  # (cycle, chan)
         self.entries = 0
+        self.decoding = {}     # the response whose tag is in the decode stage
+        # Channels without a command in flight, from the given cycle on: their
+        # information may change at any time (scramble_rate per cycle).
+        self.quiet_from = {chan: 0 for chan in range(self.channels)}
+        self.scramble_rate = 0.0
+        self.scrambles = 0
 
     async def start(self):
         dut = self.dut
         # Reset is asserted before the first evaluation, so no edge of the
         # random initial state is ever seen out of reset.
+        assert len(dut.sched_dp_info_i[0]) == INFO_BITS, "cmd_info_t layout differs from the bench"
         dut.rst_ni.value = Immediate(0)
         dut.pool_dp_rsp_i.value = 0
-        dut.sched_dp_info_flat_i.value = 0
+        dut.pool_dp_valid_dec_i.value = 0
+        dut.pool_dp_src_dec_i.value = 0
+        dut.pool_dp_tag_dec_i.value = 0
+        for chan in range(self.channels):
+            dut.sched_dp_info_i[chan].value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(watchdog(dut))
@@ -230,13 +249,16 @@ class DpBench:
         if rng.random() < 0.5:
             return {"valid": 0, "src": rng.randrange(8), "tag": rng.getrandbits(21),
                     "data": rng.getrandbits(64), "uncorrectable": rng.randrange(2)}
-        return {"valid": 1, "src": rng.randrange(SRC_CMD), "addr": rng.getrandbits(13),
+        return {"valid": 1, "src": rng.choice(OTHER_SOURCES), "addr": rng.getrandbits(13),
                 "tag": rng.getrandbits(21), "data": rng.getrandbits(64),
                 "codeword": rng.getrandbits(72), "uncorrectable": int(rng.random() < 0.2),
                 "corrected": rng.randrange(2)}
 
     async def cycle_step(self, response, info_update=None):
-        """One cycle: check this cycle's outputs, then drive its inputs."""
+        """One cycle: check this cycle's outputs, then drive its inputs:
+        `response` enters the decode stage (its valid, source and tag on the
+        decode-stage ports) and the previous one is the response of this
+        cycle, as the pool gives them."""
         dut = self.dut
         await ReadOnly()
         want = self.expected.pop(self.cycle, None)
@@ -262,17 +284,28 @@ class DpBench:
         if info_update is not None:
             chan, info = info_update
             self.info[chan] = pack(info, INFO_FIELDS)
-            flat = 0
-            for index, value in enumerate(self.info):
-                flat |= value << (index * INFO_BITS)
-            dut.sched_dp_info_flat_i.value = flat
-        dut.pool_dp_rsp_i.value = pack(response, RSP_FIELDS)
+            dut.sched_dp_info_i[chan].value = self.info[chan]
+            self.quiet_from[chan] = None
+        elif self.rng.random() < self.scramble_rate:
+            quiet = [chan for chan, start in self.quiet_from.items()
+                     if start is not None and start <= self.cycle]
+            if quiet:
+                chan = self.rng.choice(quiet)
+                self.info[chan] = self.rng.getrandbits(INFO_BITS)
+                dut.sched_dp_info_i[chan].value = self.info[chan]
+                self.scrambles += 1
+        dut.pool_dp_rsp_i.value = pack(self.decoding, RSP_FIELDS)
+        dut.pool_dp_valid_dec_i.value = response.get("valid", 0)
+        dut.pool_dp_src_dec_i.value = response.get("src", 0)
+        dut.pool_dp_tag_dec_i.value = response.get("tag", 0)
+        self.decoding = response
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
     async def run(self, jobs, slice_range=(1, 16), gap_rate=0.25):
         """Feed the jobs (in order per channel) as interleaved slices and check
-        every entry and abort."""
+        every entry and abort. A channel's information holds from its job's
+        start to the job's last response, as the scheduler's does."""
         rng = self.rng
         queues = {}
         for job in jobs:
@@ -303,7 +336,7 @@ class DpBench:
                 while rng.random() < gap_rate:
                     await self.cycle_step(self.filler())
                 await self.cycle_step(response)
-            end_cycle = self.cycle - 1
+            end_cycle = self.cycle - 1 + DEC_LEAD
             entry = job.expected_entry(step)
             entry["label"] = f"channel {job.chan} step {step} of {model.decode(job.cmd)}"
             assert end_cycle + ENTRY_LATENCY not in self.expected
@@ -315,6 +348,7 @@ class DpBench:
             slice_left -= 1
             if step == len(job.steps):
                 started[current] = None
+                self.quiet_from[current] = end_cycle + 1
                 # The next command of a channel starts after this one retired.
                 ready_at[current] = end_cycle + ENTRY_LATENCY + 2
             else:
@@ -347,7 +381,8 @@ def forms_of(opcode):
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
 async def every_operation(dut):
     """Every operation, both widths, plain, scalar and same-source forms, with
-    random operands biased to the extremes, eight channels interleaved."""
+    random operands biased to the extremes, eight channels interleaved, and
+    random information on the channels between commands."""
     rng = random.Random(1)
     bench = DpBench(dut, rng)
     await bench.start()
@@ -362,8 +397,12 @@ async def every_operation(dut):
                     numpy_check(job)
                     jobs.append(job)
     rng.shuffle(jobs)
+    # Channels between commands show random information: only the decode-stage
+    # tag's channel may be selected.
+    bench.scramble_rate = 0.5
     await bench.run(jobs)
     assert bench.entries > 1000
+    assert bench.scrambles > 1000, f"only {bench.scrambles} information changes between commands"
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")

@@ -5,8 +5,9 @@ Reference behaviour (the specification's pool port and SECDED sections, the
 iv_pool interface): a read granted in cycle t is answered in t+3 with the
 word as stored at t, decoded by the Hsiao code (tests/model/hsiao.py), with
 the grant's source, address and tag, and `stale` set when a write to the
-same address was granted in t+1 or t+2; a write is stored at the end of its
-grant cycle and gets no response.
+same address was granted in t+1 or t+2; the read's source and tag are shown
+on the decode-stage outputs in t+2; a write is stored at the end of its grant
+cycle and gets no response.
 """
 from collections import deque
 from types import SimpleNamespace
@@ -41,6 +42,7 @@ class PoolScoreboard:
         self.pending = {}  # response cycle -> expected fields
         self.writes = {}  # cycle -> set of written addresses
         self.responses = 0
+        self.decodes = 0
         self.corrected = 0
         self.uncorrectable = 0
         self.stale = 0
@@ -70,6 +72,22 @@ class PoolScoreboard:
                     grant_cycle=cycle, src=grant.src, addr=grant.addr, tag=grant.tag,
                     word=self.memory.get(grant.addr))
         self.writes.pop(cycle - READ_LATENCY, None)
+
+    def check_decode(self, cycle, valid, src, tag):
+        """The decode-stage outputs of `cycle` show the read whose response
+        is due in the next cycle."""
+        expected = self.pending.get(cycle + 1)
+        where = f"cycle {cycle}"
+        if expected is None:
+            assert not valid, f"{where}: decode stage valid without a read granted 2 cycles before"
+            return
+        read = f"{where}: read of {expected.addr} granted in {expected.grant_cycle}"
+        assert valid, f"{read}: not in the decode stage in t+2"
+        assert src == expected.src, f"{read}: decode-stage src {src}"
+        # The tag is meaningful for command reads only.
+        assert expected.src != SRC_CMD or tag == expected.tag, (
+            f"{read}: decode-stage tag {tag:#x}, granted {expected.tag:#x}")
+        self.decodes += 1
 
     def check_response(self, cycle, rsp):
         expected = self.pending.pop(cycle, None)

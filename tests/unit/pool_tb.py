@@ -1,8 +1,9 @@
 """cocotb tests of the pool.
 
 pool_* tests drive iv_pool alone (grants from the testbench): read latency
-t+3, write then read, correction of single flips and detection of double
-flips made in the macro models, the stale flag, reset with reads in flight.
+t+3 and the decode-stage tag in t+2, write then read, correction of single
+flips and detection of double flips made in the macro models, the stale
+flag, reset with reads in flight.
 
 subsys_* tests run on pool_subsys_bench (zeroize, fix queue, scrubber, port
 arbiter, pool): zeroize writes every word with a valid codeword before
@@ -14,7 +15,6 @@ scoreboard in pool_bench.py and the operation table, never from the design.
 """
 import itertools
 import random
-from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -45,6 +45,7 @@ class PoolAlone:
         self.cycle = 0
         check_width(dut.arb_pool_grant_i, POOL_GRANT)
         check_width(dut.pool_rsp_o, POOL_RSP)
+        check_width(dut.pool_dp_tag_dec_o, CMD_TAG)
 
     async def start(self):
         dut = self.dut
@@ -62,6 +63,9 @@ class PoolAlone:
         self.dut.arb_pool_grant_i.value = grant
         await ReadOnly()
         rsp = POOL_RSP.unpack(self.dut.pool_rsp_o.value.to_unsigned())
+        self.board.check_decode(self.cycle, int(self.dut.pool_dp_valid_dec_o.value),
+                                int(self.dut.pool_dp_src_dec_o.value),
+                                int(self.dut.pool_dp_tag_dec_o.value))
         self.board.observe(self.cycle, POOL_GRANT.unpack(grant), rsp)
         await FallingEdge(self.dut.clk_i)
         self.cycle += 1
@@ -105,6 +109,7 @@ async def pool_write_read_latency(dut):
     await pool.flush()
     pool.board.check_memory(range(pool.nreg))
     assert pool.board.responses > 1500
+    assert pool.board.decodes == pool.board.responses
     dut._log.info("latency: %d responses checked, %d stale", pool.board.responses, pool.board.stale)
 
 

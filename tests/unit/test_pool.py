@@ -2,6 +2,7 @@
 SRAM macro models), the pool subsystem (zeroize, fix queue, scrubber, port
 arbiter, pool) for zeroize and the in-place race, and the macro models
 themselves against the datasheet's operation table."""
+import os
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -54,8 +55,9 @@ def subsys_sources():
 def run_counted(name, toplevel, sources, tests, **options):
     """Run the named cocotb tests and fail unless every one of them ran."""
     iv_runner.run(name, toplevel, sources, "pool_tb", testcase=tests, test_dir=UNIT, **options)
-    results = sorted((ROOT / "build" / name).glob("*.result.xml"), key=lambda p: p.stat().st_mtime)
-    assert results, f"no results file in build/{name}"
+    build_dir = Path(os.environ.get("IV_BUILD_ROOT", ROOT / "build")) / name
+    results = sorted(build_dir.glob("*.result.xml"), key=lambda p: p.stat().st_mtime)
+    assert results, f"no results file in {build_dir}"
     ran = {case.get("name") for case in ElementTree.parse(results[-1]).getroot().iter("testcase")}
     missing = set(tests) - ran
     assert not missing, f"tests that did not run: {sorted(missing)}"
