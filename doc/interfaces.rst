@@ -55,7 +55,10 @@ iv_port_arb
 iv_pool #(NREG)
   ``input pool_grant_t arb_pool_grant_i``, ``output pool_rsp_t pool_rsp_o``
   (registered; a read granted in t is visible in t+3, ``stale`` set when a
-  write to the same address was granted in t+1 or t+2).
+  write to the same address was granted in t+1 or t+2),
+  ``output pool_dp_valid_dec_o``, ``output src_e pool_dp_src_dec_o``,
+  ``output cmd_tag_t pool_dp_tag_dec_o`` (the read in its decode stage, t+2,
+  straight from the capture flops).
 
 iv_fix_queue
   ``input pool_rsp_t pool_fix_rsp_i``, ``input pool_grant_t arb_fix_grant_i``
@@ -201,7 +204,12 @@ iv_gs_unit #(CHANNELS, NREG, SLICE)
 
 iv_lane_dp #(CHANNELS)
   ``input pool_rsp_t pool_dp_rsp_i`` (uses ``src == SRC_CMD``),
-  ``input cmd_info_t sched_dp_info_i [CHANNELS]``,
+  ``input cmd_info_t sched_dp_info_i [CHANNELS]`` (must hold from the
+  decode stage of a command's first read to the response of its last),
+  ``input pool_dp_valid_dec_i``, ``input src_e pool_dp_src_dec_i``, ``input
+  cmd_tag_t pool_dp_tag_dec_i`` (the pool's decode-stage read: the channel's
+  fields and operand selects are registered from it, a cycle before the
+  response),
   ``output dp_wq_valid_o``, ``output wq_entry_t dp_wq_entry_o``,
   ``output dp_sched_abort_valid_o``, ``output [2:0] dp_sched_abort_chan_o``,
   ``output tmr_mismatch_o`` (per-channel accumulators are TMR).

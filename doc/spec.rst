@@ -374,9 +374,13 @@ Pipeline
 
 ::
 
-   SEQ -> PORT  -> MEM   -> RDC     -> DEC       -> EX1          -> EX2          -> ENC    -> WQ
-   req    grant    macro    capture    syndrome    operands,       axpy add,        merge,    queue,
-   flops  mux      access   flops      correct     SIMD multiply   dot tree + acc   encode    port
+   SEQ -> PORT  -> MEM   -> RDC     -> DEC          -> EX1          -> EX2           -> ENC    -> WQ
+   req    grant    macro    capture    syndrome,       operands,       axpy add,         merge,    queue,
+   flops  mux      access   flops      correct;        SIMD multiply   dot carry-save    encode    port
+                                       datapath                        sum + acc
+                                       registers the
+                                       read's channel
+                                       fields, selects
 
 Suffixes ``_mem``, ``_rdc``, ``_dec``, ``_ex1``, ``_ex2``, ``_enc`` name the
 stage a signal belongs to. A read granted in cycle t is captured at the end of
