@@ -6,4 +6,5 @@ iron-vector documentation
 
    spec
    interfaces
+   gather_scatter
    verification
