@@ -14,6 +14,8 @@ rtl/iv_cmd_fifo.sv
 rtl/iv_group_checker.sv
 rtl/iv_scheduler.sv
 rtl/iv_access_seq.sv
+rtl/iv_gs_fifo.sv
+rtl/iv_gs_unit.sv
 rtl/iv_simd_mul.sv
 rtl/iv_lane_dp.sv
 rtl/iv_write_queue.sv

@@ -78,11 +78,13 @@ module iron_vector
   logic         [   CHANNELS-1:0] sched_fifo_pop;
   logic         [   CHANNELS-1:0] sched_fifo_flush;
   logic         [   CHANNELS-1:0] fifo_tmr_mismatch;
+  logic         [   CHANNELS-1:0] fifo_fe_corrected;
 
   // Scheduler <-> group checker
+  logic                           sched_chk_pick_valid;
+  logic         [   CHANNELS-1:0] sched_chk_pick_onehot;
   logic                           sched_chk_valid;
   logic         [      ChanW-1:0] sched_chk_chan;
-  cmd_t                           sched_chk_cmd;
   logic                           sched_chk_ecc_err;
   logic         [   CHANNELS-1:0] sched_chk_active;
   logic         [   CHANNELS-1:0] sched_chk_reserved;
@@ -214,6 +216,7 @@ module iron_vector
       .fe_fifo_cmd_o           (fe_fifo_cmd),
       .fifo_fe_full_i          (fifo_fe_full),
       .fifo_fe_level_i         (fifo_fe_level),
+      .fifo_fe_corrected_i     (fifo_fe_corrected),
       .fe_sched_resume_o       (fe_sched_resume),
       .fe_sched_flush_o        (fe_sched_flush),
       .fe_sched_clear_flags_o  (fe_sched_clear_flags),
@@ -270,6 +273,7 @@ module iron_vector
         .fifo_sched_head_ecc_err_o(fifo_sched_head_ecc_err[chan]),
         .sched_fifo_pop_i         (sched_fifo_pop[chan]),
         .sched_fifo_flush_i       (sched_fifo_flush[chan]),
+        .fifo_fe_corrected_o      (fifo_fe_corrected[chan]),
         .tmr_mismatch_o           (fifo_tmr_mismatch[chan])
     );
   end
@@ -289,9 +293,10 @@ module iron_vector
       .fifo_sched_head_ecc_err_i(fifo_sched_head_ecc_err),
       .sched_fifo_pop_o         (sched_fifo_pop),
       .sched_fifo_flush_o       (sched_fifo_flush),
+      .sched_chk_pick_valid_o   (sched_chk_pick_valid),
+      .sched_chk_pick_onehot_o  (sched_chk_pick_onehot),
       .sched_chk_valid_o        (sched_chk_valid),
       .sched_chk_chan_o         (sched_chk_chan),
-      .sched_chk_cmd_o          (sched_chk_cmd),
       .sched_chk_ecc_err_o      (sched_chk_ecc_err),
       .sched_chk_active_o       (sched_chk_active),
       .sched_chk_reserved_o     (sched_chk_reserved),
@@ -309,11 +314,17 @@ module iron_vector
       .sched_dp_info_o          (sched_dp_info),
       .dp_sched_abort_valid_i   (dp_sched_abort_valid),
       .dp_sched_abort_chan_i    (dp_sched_abort_chan),
+      .gs_sched_abort_valid_i   (gs_sched_abort_valid),
+      .gs_sched_abort_chan_i    (gs_sched_abort_chan),
       .wq_sched_retire_valid_i  (wq_sched_retire_valid),
       .wq_sched_retire_chan_i   (wq_sched_retire_chan),
       .wq_sched_retire_aborted_i(wq_sched_retire_aborted),
       .wq_sched_write_valid_i   (wq_sched_write_valid),
       .wq_sched_write_chan_i    (wq_sched_write_chan),
+      .wq_sched_write_inc_i     (wq_sched_write_inc),
+      .wq_sched_flag_valid_i    (wq_sched_flag_valid),
+      .wq_sched_flag_chan_i     (wq_sched_flag_chan),
+      .wq_sched_flags_i         (wq_sched_flags),
       .fe_sched_resume_i        (fe_sched_resume),
       .fe_sched_flush_i         (fe_sched_flush),
       .fe_sched_clear_flags_i   (fe_sched_clear_flags),
@@ -329,33 +340,35 @@ module iron_vector
       .CHANNELS(CHANNELS),
       .NREG    (NREG)
   ) u_checker (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_sync_n),
-      .sched_chk_valid_i   (sched_chk_valid),
-      .sched_chk_chan_i    (sched_chk_chan),
-      .sched_chk_cmd_i     (sched_chk_cmd),
-      .sched_chk_ecc_err_i (sched_chk_ecc_err),
-      .sched_chk_active_i  (sched_chk_active),
-      .sched_chk_reserved_i(sched_chk_reserved),
-      .sched_chk_ranges_i  (sched_chk_ranges),
-      .chk_sched_verdict_o (chk_sched_verdict),
-      .chk_sched_err_o     (chk_sched_err),
-      .chk_sched_info_o    (chk_sched_info),
-      .chk_sched_ranges_o  (chk_sched_ranges),
-      .fe_chk_win_we_i     (fe_chk_win_we),
-      .fe_chk_win_chan_i   (fe_chk_win_chan),
-      .fe_chk_win_sel_i    (fe_chk_win_sel),
-      .fe_chk_win_base_i   (fe_chk_win_base),
-      .fe_chk_win_limit_i  (fe_chk_win_limit),
-      .fe_chk_lock_set_i   (fe_chk_lock_set),
-      .chk_fe_lock_o       (chk_fe_lock),
-      .chk_fe_rd_base_o    (chk_fe_rd_base),
-      .chk_fe_rd_limit_o   (chk_fe_rd_limit),
-      .chk_fe_wr_base_o    (chk_fe_wr_base),
-      .chk_fe_wr_limit_o   (chk_fe_wr_limit),
-      .fe_chk_query_addr_i (fe_chk_query_addr),
-      .chk_fe_query_hit_o  (chk_fe_query_hit),
-      .tmr_mismatch_o      (chk_tmr_mismatch)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_sync_n),
+      .fifo_chk_head_i        (fifo_sched_head),
+      .sched_chk_pick_valid_i (sched_chk_pick_valid),
+      .sched_chk_pick_onehot_i(sched_chk_pick_onehot),
+      .sched_chk_valid_i      (sched_chk_valid),
+      .sched_chk_chan_i       (sched_chk_chan),
+      .sched_chk_ecc_err_i    (sched_chk_ecc_err),
+      .sched_chk_active_i     (sched_chk_active),
+      .sched_chk_reserved_i   (sched_chk_reserved),
+      .sched_chk_ranges_i     (sched_chk_ranges),
+      .chk_sched_verdict_o    (chk_sched_verdict),
+      .chk_sched_err_o        (chk_sched_err),
+      .chk_sched_info_o       (chk_sched_info),
+      .chk_sched_ranges_o     (chk_sched_ranges),
+      .fe_chk_win_we_i        (fe_chk_win_we),
+      .fe_chk_win_chan_i      (fe_chk_win_chan),
+      .fe_chk_win_sel_i       (fe_chk_win_sel),
+      .fe_chk_win_base_i      (fe_chk_win_base),
+      .fe_chk_win_limit_i     (fe_chk_win_limit),
+      .fe_chk_lock_set_i      (fe_chk_lock_set),
+      .chk_fe_lock_o          (chk_fe_lock),
+      .chk_fe_rd_base_o       (chk_fe_rd_base),
+      .chk_fe_rd_limit_o      (chk_fe_rd_limit),
+      .chk_fe_wr_base_o       (chk_fe_wr_base),
+      .chk_fe_wr_limit_o      (chk_fe_wr_limit),
+      .fe_chk_query_addr_i    (fe_chk_query_addr),
+      .chk_fe_query_hit_o     (chk_fe_query_hit),
+      .tmr_mismatch_o         (chk_tmr_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -507,21 +520,42 @@ module iron_vector
       .pool_dp_tag_dec_o  (pool_dp_tag_dec)
   );
 
-  // The gather/scatter unit is not wired yet.
-  assign src_arb_valid[SRC_GS] = 1'b0;
-  assign src_arb_req[SRC_GS] = '0;
-  assign gs_seq_credit_take = 1'b0;
-  assign gs_seq_done = 1'b0;
-  assign gs_seq_next_step = '0;
-  assign gs_seq_all_issued = 1'b0;
-  assign gs_wq_valid = 1'b0;
-  assign gs_wq_entry = '0;
-  assign gs_sched_abort_valid = 1'b0;
-  assign gs_sched_abort_chan = '0;
-  assign gs_tmr_mismatch = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Gather/scatter unit: runs the slices the sequencer hands over
+  // ---------------------------------------------------------------------------
+  iv_gs_unit #(
+      .CHANNELS(CHANNELS),
+      .NREG    (NREG),
+      .SLICE   (SLICE)
+  ) u_gs (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .seq_gs_start_i        (seq_gs_start),
+      .seq_gs_chan_i         (seq_gs_chan),
+      .seq_gs_next_step_i    (seq_gs_next_step),
+      .seq_gs_run_i          (seq_gs_run),
+      .seq_gs_pre_live_i     (seq_gs_pre_live),
+      .seq_gs_credit_avail_i (seq_gs_credit_avail),
+      .gs_seq_credit_take_o  (gs_seq_credit_take),
+      .gs_seq_done_o         (gs_seq_done),
+      .gs_seq_next_step_o    (gs_seq_next_step),
+      .gs_seq_all_issued_o   (gs_seq_all_issued),
+      .sched_gs_info_i       (sched_dp_info),
+      .sched_gs_abort_i      (sched_seq_abort_all),
+      .gs_arb_valid_o        (src_arb_valid[SRC_GS]),
+      .gs_arb_req_o          (src_arb_req[SRC_GS]),
+      .arb_gs_grant_i        (arb_src_grant[SRC_GS]),
+      .pool_gs_rsp_i         (pool_rsp),
+      .gs_wq_valid_o         (gs_wq_valid),
+      .gs_wq_entry_o         (gs_wq_entry),
+      .wq_gs_ready_i         (wq_gs_ready),
+      .gs_sched_abort_valid_o(gs_sched_abort_valid),
+      .gs_sched_abort_chan_o (gs_sched_abort_chan),
+      .tmr_mismatch_o        (gs_tmr_mismatch)
+  );
 
   // Any voter disagreement anywhere is one event for the global counter.
   assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | sched_tmr_mismatch | chk_tmr_mismatch |
-      dp_tmr_mismatch | seq_tmr_mismatch | wq_tmr_mismatch;
+      dp_tmr_mismatch | seq_tmr_mismatch | wq_tmr_mismatch | gs_tmr_mismatch;
 
 endmodule

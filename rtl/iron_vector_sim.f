@@ -15,6 +15,8 @@ rtl/iv_cmd_fifo.sv
 rtl/iv_group_checker.sv
 rtl/iv_scheduler.sv
 rtl/iv_access_seq.sv
+rtl/iv_gs_fifo.sv
+rtl/iv_gs_unit.sv
 rtl/iv_simd_mul.sv
 rtl/iv_lane_dp.sv
 rtl/iv_write_queue.sv
@@ -28,6 +30,7 @@ tests/sram_models/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_256x8_c3_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_1024x8_c2_bm_bist.sv
+rtl/sva/iv_sva_arm.sv
 rtl/sva/iv_tmr_reg_checker.sv
 rtl/sva/iv_pool_checker.sv
 rtl/sva/iv_port_arb_checker.sv
@@ -38,6 +41,7 @@ rtl/sva/iv_cmd_fifo_checker.sv
 rtl/sva/iv_group_checker_checker.sv
 rtl/sva/iv_scheduler_checker.sv
 rtl/sva/iv_access_seq_checker.sv
+rtl/sva/iv_gs_unit_checker.sv
 rtl/sva/iv_lane_dp_checker.sv
 rtl/sva/iv_write_queue_checker.sv
 rtl/sva/iv_frontend_checker.sv

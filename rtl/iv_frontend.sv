@@ -30,6 +30,7 @@ module iv_frontend
     output cmd_t                        fe_fifo_cmd_o,
     input  logic         [CHANNELS-1:0] fifo_fe_full_i,
     input  logic         [  LevelW-1:0] fifo_fe_level_i         [CHANNELS],
+    input  logic         [CHANNELS-1:0] fifo_fe_corrected_i,
     // Scheduler
     output logic         [CHANNELS-1:0] fe_sched_resume_o,
     output logic         [CHANNELS-1:0] fe_sched_flush_o,
@@ -131,6 +132,8 @@ module iv_frontend
   localparam int unsigned CounterW = 32;
   // A channel's done and error pulses of one cycle add up to a step of 0 to 2.
   localparam int unsigned RetireStepW = 2;
+  // Every FIFO may report a corrected entry in the same cycle.
+  localparam int unsigned FifoCorrStepW = $clog2(CHANNELS + 1);
 
   // Channel page registers, by 64-bit word offset.
   typedef enum logic [ChanRegW-1:0] {
@@ -161,7 +164,8 @@ module iv_frontend
     GREG_TMR_MISMATCH     = 8'd9,
     GREG_FAULT_IRQ_STATUS = 8'd10,
     GREG_FAULT_IRQ_ENABLE = 8'd11,
-    GREG_INIT_STATUS      = 8'd12
+    GREG_INIT_STATUS      = 8'd12,
+    GREG_FIFO_CORR        = 8'd13
   } glob_reg_e;
 
   // Channel IRQ bits, CONTROL bits and fault IRQ bits.
@@ -311,7 +315,7 @@ module iv_frontend
   end
 
   assign dec_chan_mapped = (|dec_chan_hit) && (dec_chan_reg <= CREG_RETIRED);
-  assign dec_glob_mapped = dec_is_global && (dec_glob_reg <= GREG_INIT_STATUS);
+  assign dec_glob_mapped = dec_is_global && (dec_glob_reg <= GREG_FIFO_CORR);
   assign dec_pool_mapped = dec_is_pool && (32'(dec_pool_reg) < NREG);
 
   assign dec_chan_readonly = (dec_chan_reg == CREG_STATUS) ||
@@ -347,10 +351,12 @@ module iv_frontend
   logic [DataW-1:0] cmd_hi_q   [CHANNELS];
   logic [DataW-1:0] cmd_lo_sel;
 
+  // Selected by the channel field alone: the pushed data does not wait for
+  // the page decode, and it only matters in a push cycle.
   always_comb begin
     cmd_lo_sel = '0;
     for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
-      if (dec_chan_hit[chan]) begin
+      if (dec_chan == ChanW'(chan)) begin
         cmd_lo_sel = cmd_lo_q[chan];
       end
     end
@@ -358,16 +364,39 @@ module iv_frontend
 
   assign fe_fifo_cmd_o = cmd_t'({wb_dat_i, cmd_lo_sel});
 
+  // The push and the other per-channel pulses (CONTROL, LOCK) are decoded
+  // apart from the general path: a register hit from the address bits alone,
+  // in parallel with the bus strobes and SEL, so each pulse is a shallow AND
+  // that does not wait for the OR of every refusal reason. For these
+  // addresses the only reasons left are SEL and, for a push, the channel's
+  // own full flag, so the result is the same. The scheduler's flush of a FIFO
+  // and the FIFO's write enables follow these pulses in the same cycle.
+  localparam logic [ChanPageW-1:0] CmdHiOffset = {CREG_CMD_HI, WordOffsetW'(0)};
+  localparam logic [ChanPageW-1:0] ControlOffset = {CREG_CONTROL, WordOffsetW'(0)};
+  localparam logic [ChanPageW-1:0] LockOffset = {CREG_LOCK, WordOffsetW'(0)};
+
+  logic                reg_write_strobe;
+  logic                page_hit;
+  logic                cmd_hi_hit;
+  logic                control_hit;
+  logic                lock_hit;
+  logic [CHANNELS-1:0] chan_index_hit;
+
+  assign reg_write_strobe = wb_cyc_i && wb_stb_i && !wb_stall_o && wb_we_i && (&wb_sel_i);
+  assign page_hit = (wb_adr_i[WbAdrW-1:ChanPageW+ChanW] == '0);
+  assign cmd_hi_hit = page_hit && (wb_adr_i[ChanPageW-1:0] == CmdHiOffset);
+  assign control_hit = page_hit && (wb_adr_i[ChanPageW-1:0] == ControlOffset);
+  assign lock_hit = page_hit && (wb_adr_i[ChanPageW-1:0] == LockOffset);
+
   always_comb begin
     for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
-      fe_fifo_push_o[chan] = chan_wr[chan] && (dec_chan_reg == CREG_CMD_HI);
-      fe_sched_resume_o[chan] = chan_wr[chan] && (dec_chan_reg == CREG_CONTROL) &&
-          wb_dat_i[CtrlResumeBit];
-      fe_sched_flush_o[chan] = chan_wr[chan] && (dec_chan_reg == CREG_CONTROL) &&
-          wb_dat_i[CtrlFlushBit];
-      fe_sched_clear_flags_o[chan] = chan_wr[chan] && (dec_chan_reg == CREG_CONTROL) &&
+      chan_index_hit[chan] = reg_write_strobe && (dec_chan == ChanW'(chan));
+      fe_fifo_push_o[chan] = chan_index_hit[chan] && cmd_hi_hit && !fifo_fe_full_i[chan];
+      fe_sched_resume_o[chan] = chan_index_hit[chan] && control_hit && wb_dat_i[CtrlResumeBit];
+      fe_sched_flush_o[chan] = chan_index_hit[chan] && control_hit && wb_dat_i[CtrlFlushBit];
+      fe_sched_clear_flags_o[chan] = chan_index_hit[chan] && control_hit &&
           wb_dat_i[CtrlClearFlagsBit];
-      fe_chk_lock_set_o[chan] = chan_wr[chan] && (dec_chan_reg == CREG_LOCK) && wb_dat_i[LockBit];
+      fe_chk_lock_set_o[chan] = chan_index_hit[chan] && lock_hit && wb_dat_i[LockBit];
     end
   end
 
@@ -509,29 +538,31 @@ module iv_frontend
   // ---------------------------------------------------------------------------
   // Global page
   // ---------------------------------------------------------------------------
-  logic                             scrub_enable_q;
-  logic                             scrub_enable_en;
-  logic                             rsp_ecc_event;
-  logic                             rsp_corrected;
-  logic                             rsp_uncorrectable;
-  logic              [CounterW-1:0] ecc_corr_count;
-  logic              [CounterW-1:0] ecc_uncorr_count;
-  logic              [CounterW-1:0] fix_writeback_count;
-  logic              [CounterW-1:0] fix_drop_count;
-  logic              [CounterW-1:0] tmr_mismatch_count;
-  ecc_last_reg_t                    ecc_last_q;
-  logic              [  FaultW-1:0] fault_status_q;
-  logic              [  FaultW-1:0] fault_enable_q;
-  logic              [  FaultW-1:0] fault_event;
-  logic              [  FaultW-1:0] fault_clear;
-  logic                             fault_status_en;
-  logic                             fault_enable_en;
-  logic              [   DataW-1:0] glob_rdata;
-  params_reg_t                      params_reg;
-  scrub_status_reg_t                scrub_status_reg;
-  scrub_err_reg_t                   scrub_err_reg;
-  logic                             win_ctrl_mismatch;
-  logic                             tmr_event;
+  logic                                  scrub_enable_q;
+  logic                                  scrub_enable_en;
+  logic                                  rsp_ecc_event;
+  logic                                  rsp_corrected;
+  logic                                  rsp_uncorrectable;
+  logic              [     CounterW-1:0] ecc_corr_count;
+  logic              [     CounterW-1:0] ecc_uncorr_count;
+  logic              [     CounterW-1:0] fix_writeback_count;
+  logic              [     CounterW-1:0] fix_drop_count;
+  logic              [     CounterW-1:0] tmr_mismatch_count;
+  logic              [     CounterW-1:0] fifo_corr_count;
+  logic              [FifoCorrStepW-1:0] fifo_corr_step;
+  ecc_last_reg_t                         ecc_last_q;
+  logic              [       FaultW-1:0] fault_status_q;
+  logic              [       FaultW-1:0] fault_enable_q;
+  logic              [       FaultW-1:0] fault_event;
+  logic              [       FaultW-1:0] fault_clear;
+  logic                                  fault_status_en;
+  logic                                  fault_enable_en;
+  logic              [        DataW-1:0] glob_rdata;
+  params_reg_t                           params_reg;
+  scrub_status_reg_t                     scrub_status_reg;
+  scrub_err_reg_t                        scrub_err_reg;
+  logic                                  win_ctrl_mismatch;
+  logic                                  tmr_event;
 
   assign scrub_enable_en = acc_reg_write && dec_is_global && (dec_glob_reg == GREG_SCRUB_CTRL);
 
@@ -616,6 +647,26 @@ module iv_frontend
       .count_o(tmr_mismatch_count)
   );
 
+  // The FIFOs' reports come from flops; their sum only selects a
+  // precomputed count.
+  always_comb begin
+    fifo_corr_step = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      fifo_corr_step = fifo_corr_step + FifoCorrStepW'(fifo_fe_corrected_i[chan]);
+    end
+  end
+
+  iv_fe_sat_counter #(
+      .WIDTH   (CounterW),
+      .STEP_W  (FifoCorrStepW),
+      .STEP_MAX(CHANNELS)
+  ) u_fifo_corr_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (fifo_corr_step),
+      .count_o(fifo_corr_count)
+  );
+
   always_comb begin
     fault_event = '0;
     fault_event[FaultUncorrBit] = rsp_uncorrectable;
@@ -683,6 +734,7 @@ module iv_frontend
       GREG_FAULT_IRQ_STATUS: glob_rdata = DataW'(fault_status_q);
       GREG_FAULT_IRQ_ENABLE: glob_rdata = DataW'(fault_enable_q);
       GREG_INIT_STATUS:      glob_rdata = DataW'(init_done_i);
+      GREG_FIFO_CORR:        glob_rdata = DataW'(fifo_corr_count);
       default:               glob_rdata = '0;
     endcase
   end

@@ -1,7 +1,8 @@
-// Group checker: decodes the start candidate into operand ranges and step
-// counts, applies the start checks in priority order (CMD_ECC, ILLEGAL, RANGE,
-// WINDOW, OVERLAP, hazard against active commands and older reservations) in
-// one combinational cycle, and holds each channel's windows and lock bit in TMR.
+// Group checker: decodes every FIFO head into operand ranges and step counts
+// in the pick cycle, selects the picked one and holds it in TMR beside the
+// scheduler's candidate; in the next cycle applies the start checks in order
+// (CMD_ECC, ILLEGAL, RANGE, WINDOW, OVERLAP, hazard against active commands
+// and older reservations), and holds each channel's windows and lock bit.
 module iv_group_checker
   import iv_pkg::*;
 #(
@@ -10,10 +11,14 @@ module iv_group_checker
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Start candidate, registered by the scheduler
+    // Pick: the corrected FIFO heads and the scheduler's start pick (one-hot,
+    // zero without a pick), registered as next cycle's candidate
+    input cmd_t fifo_chk_head_i[CHANNELS],
+    input logic sched_chk_pick_valid_i,
+    input logic [CHANNELS-1:0] sched_chk_pick_onehot_i,
+    // Candidate under check, registered by the scheduler
     input logic sched_chk_valid_i,
     input logic [ChanW-1:0] sched_chk_chan_i,
-    input cmd_t sched_chk_cmd_i,
     input logic sched_chk_ecc_err_i,
     // Active commands, reservations older than the candidate's, their ranges
     input logic [CHANNELS-1:0] sched_chk_active_i,
@@ -56,9 +61,6 @@ module iv_group_checker
   localparam int unsigned IndexLaneShift = 2;
   localparam logic [LaneCntW-1:0] Int8Lanes = LaneCntW'(8);
   localparam logic [LaneCntW-1:0] Int16Lanes = LaneCntW'(4);
-  // Offset of a group's last register from its head: wide enough for a
-  // 32-bit scalar length, so a large count or length cannot wrap.
-  localparam int unsigned SpanW = ScalarW;
   localparam int unsigned TailW = RegAddrW + 1;
   localparam logic [TailW-1:0] TailLimit = TailW'(NREG);
   localparam logic [RegAddrW-1:0] LastReg = RegAddrW'(NREG - 1);
@@ -70,6 +72,27 @@ module iv_group_checker
   } window_t;
 
   localparam window_t WindowReset = '{limit: LastReg, base: '0};
+
+  // Everything about the candidate that does not depend on other channels or
+  // on the windows: computed from the picked head, registered with it.
+  // The tails keep their carry bit and a flag for 2^13 whole registers or
+  // more, so the compare against the pool size runs in the check cycle,
+  // beside the hazard compares, and not behind the adders.
+  typedef struct packed {
+    cmd_info_t        info;
+    logic             illegal;
+    logic             elementwise;
+    logic             gather_scatter;
+    logic             vd_used;
+    logic             vs1_used;
+    logic             vs2_used;
+    logic             vd_huge;
+    logic             vs1_huge;
+    logic             vs2_huge;
+    logic [TailW-1:0] vd_tail;
+    logic [TailW-1:0] vs1_tail;
+    logic [TailW-1:0] vs2_tail;
+  } cand_dec_t;
 
   // Inclusive register ranges a and b share a register.
   function automatic logic ranges_overlap(range_t range_a, range_t range_b);
@@ -152,214 +175,280 @@ module iv_group_checker
     assign chk_fe_wr_limit_o[chan] = chan_wr_window[chan].limit;
   end
 
-  assign tmr_mismatch_o = (|rd_window_mismatch) || (|wr_window_mismatch) || (|lock_mismatch);
-
   // ---------------------------------------------------------------------------
-  // Candidate decode
+  // Pick cycle: every channel's head is decoded in parallel, beside the
+  // scheduler's start pick, and the pick's one-hot selects one decode. The
+  // heads leave the FIFOs' correctors combinationally, so the decode is kept
+  // to the opcode class and the tail adders, every compare waits for the
+  // check cycle, and the select sits behind the adders instead of in front.
   // ---------------------------------------------------------------------------
-  cmd_t cand_cmd;
-  logic cand_count_zero;
-  logic cand_scalar_zero;
-  logic [CountW-1:0] cand_count_last;
-  logic [ScalarW-1:0] cand_scalar_last;
-  logic [SpanW-1:0] count_span;
-  logic [SpanW-1:0] scalar_span;
-  logic [SpanW-1:0] index_span;
 
-  assign cand_cmd = sched_chk_cmd_i;
-  assign cand_count_zero = (cand_cmd.count == '0);
-  assign cand_scalar_zero = (cand_cmd.scalar == '0);
+  // head + regs + partial - 1 modulo 2^14: adding all ones for the -1 turns
+  // the three operands into one carry-save row (sum ~(h ^ r), carry h | r)
+  // and a single carry chain; the partial bit enters as its carry in, through
+  // an extra low bit that is 1 in one operand. Exact for a used operand,
+  // whose group holds at least one register.
+  function automatic logic [TailW-1:0] group_tail(logic [RegAddrW-1:0] head,
+                                                  logic [RegAddrW-1:0] regs, logic partial);
+    logic [TailW-1:0] sum_row;
+    logic [TailW-1:0] carry_row;
+    logic [  TailW:0] total;
+    sum_row   = ~({1'b0, head} ^{1'b0, regs});
+    carry_row = {(head | regs), 1'b0};
+    total     = {sum_row, 1'b1} + {carry_row, partial};
+    return TailW'(total >> 1);
+  endfunction
 
-  // ceil(n / L) - 1 = floor((n - 1) / L) for n >= 1: one decrement and a shift
-  // give the last register's offset; n = 0 has no range at all.
-  assign cand_count_last = cand_cmd.count - CountW'(1);
-  assign cand_scalar_last = cand_cmd.scalar - ScalarW'(1);
-  assign count_span = cand_cmd.ew16 ? SpanW'(cand_count_last >> Int16LaneShift) :
-      SpanW'(cand_count_last >> Int8LaneShift);
-  assign scalar_span = cand_cmd.ew16 ? SpanW'(cand_scalar_last >> Int16LaneShift) :
-      SpanW'(cand_scalar_last >> Int8LaneShift);
-  assign index_span = SpanW'(cand_count_last >> IndexLaneShift);
+  // Decode of one FIFO head into the candidate fields, written once and
+  // instantiated per channel.
+  function automatic cand_dec_t head_decode(cmd_t head);
+    cand_dec_t                dec;
+    logic                     count_zero;
+    logic                     scalar_zero;
+    // n elements at L = 2^shift a register cover ceil(n / L) = q + p
+    // registers, q = n >> shift and p set when the low bits are not zero; the
+    // tail is then head + q + p - 1, one three-input add with no decrement in
+    // front of it.
+    logic      [  CountW-1:0] count_whole;
+    logic                     count_partial;
+    logic      [ ScalarW-1:0] scalar_whole;
+    logic                     scalar_partial;
+    logic      [  CountW-1:0] index_whole;
+    logic                     index_partial;
+    logic                     op_elementwise;
+    logic                     op_dot;
+    logic                     op_gather;
+    logic                     op_scatter;
+    logic                     op_listed;
+    exe_e                     exe;
+    logic                     vd_used;
+    logic                     vs1_used;
+    logic                     vs2_used;
+    logic      [ ScalarW-1:0] vd_whole;
+    logic      [ ScalarW-1:0] vs1_whole;
+    logic      [ ScalarW-1:0] vs2_whole;
+    logic                     vd_partial;
+    logic                     vs1_partial;
+    logic                     vs2_partial;
+    logic      [   StepW-1:0] nsteps;
+    logic      [LaneCntW-1:0] last_lanes;
 
-  logic op_elementwise;
-  logic op_dot;
-  logic op_gather;
-  logic op_scatter;
-  logic op_listed;
-  exe_e cand_exe;
+    count_zero = (head.count == '0);
+    scalar_zero = (head.scalar == '0);
+    count_whole = head.ew16 ? (head.count >> Int16LaneShift) : (head.count >> Int8LaneShift);
+    count_partial = head.ew16 ? (|head.count[Int16LaneShift-1:0]) :
+        (|head.count[Int8LaneShift-1:0]);
+    scalar_whole = head.ew16 ? (head.scalar >> Int16LaneShift) : (head.scalar >> Int8LaneShift);
+    scalar_partial = head.ew16 ? (|head.scalar[Int16LaneShift-1:0]) :
+        (|head.scalar[Int8LaneShift-1:0]);
+    index_whole = head.count >> IndexLaneShift;
+    index_partial = |head.count[IndexLaneShift-1:0];
 
-  always_comb begin
     op_elementwise = 1'b0;
     op_dot = 1'b0;
     op_gather = 1'b0;
     op_scatter = 1'b0;
     op_listed = 1'b1;
-    cand_exe = EXE_ADD;
-    case (cand_cmd.opcode)
+    exe = EXE_ADD;
+    case (head.opcode)
       OP_ADD: begin
         op_elementwise = 1'b1;
-        cand_exe = EXE_ADD;
+        exe = EXE_ADD;
       end
       OP_SUB: begin
         op_elementwise = 1'b1;
-        cand_exe = EXE_SUB;
+        exe = EXE_SUB;
       end
       OP_MUL: begin
         op_elementwise = 1'b1;
-        cand_exe = EXE_MUL;
+        exe = EXE_MUL;
       end
       OP_AXPY: begin
         op_elementwise = 1'b1;
-        cand_exe = EXE_AXPY;
+        exe = EXE_AXPY;
       end
       OP_DOT: begin
-        op_dot   = 1'b1;
-        cand_exe = EXE_DOT;
+        op_dot = 1'b1;
+        exe = EXE_DOT;
       end
       OP_GATHER: begin
         op_gather = 1'b1;
-        cand_exe  = EXE_GATHER;
+        exe = EXE_GATHER;
       end
       OP_SCATTER: begin
         op_scatter = 1'b1;
-        cand_exe   = EXE_SCATTER;
+        exe = EXE_SCATTER;
       end
       default: begin
         op_listed = 1'b0;
       end
     endcase
-  end
 
-  // Operand lengths per the start-check table: the last register's offset
-  // from the head, and whether the operand is used at all.
-  logic vd_used;
-  logic vs1_used;
-  logic vs2_used;
-  logic [SpanW-1:0] vd_span;
-  logic [SpanW-1:0] vs1_span;
-  logic [SpanW-1:0] vs2_span;
-
-  always_comb begin
-    vd_used  = 1'b0;
+    // Operand lengths per the start-check table: the whole registers and the
+    // partial flag of each group, and whether the operand is used at all.
+    // Gather reads s source elements and scatter writes s destination
+    // elements; s = 0 leaves that operand without a range.
+    vd_used = 1'b0;
     vs1_used = 1'b0;
     vs2_used = 1'b0;
-    vd_span  = count_span;
-    vs1_span = count_span;
-    vs2_span = count_span;
+    vd_whole = ScalarW'(count_whole);
+    vs1_whole = ScalarW'(count_whole);
+    vs2_whole = ScalarW'(count_whole);
+    vd_partial = count_partial;
+    vs1_partial = count_partial;
+    vs2_partial = count_partial;
     if (op_elementwise) begin
       vd_used  = 1'b1;
       vs1_used = 1'b1;
       // AXPY has no scalar form; its sf bit is rejected as ILLEGAL.
-      vs2_used = !cand_cmd.scalar_form || (cand_cmd.opcode == OP_AXPY);
+      vs2_used = !head.scalar_form || (head.opcode == OP_AXPY);
     end else if (op_dot) begin
-      vd_used  = 1'b1;
-      vd_span  = '0;
+      // One destination register: no whole register and a partial one.
+      vd_used = 1'b1;
+      vd_whole = '0;
+      vd_partial = 1'b1;
       vs1_used = 1'b1;
-      vs2_used = !cand_cmd.scalar_form;
+      vs2_used = !head.scalar_form;
     end else if (op_gather) begin
-      vd_used  = 1'b1;
-      vs1_used = !cand_scalar_zero;
-      vs1_span = scalar_span;
+      vd_used = 1'b1;
+      vs1_used = !scalar_zero;
+      vs1_whole = scalar_whole;
+      vs1_partial = scalar_partial;
       vs2_used = 1'b1;
-      vs2_span = index_span;
+      vs2_whole = ScalarW'(index_whole);
+      vs2_partial = index_partial;
     end else if (op_scatter) begin
-      vd_used  = !cand_scalar_zero;
-      vd_span  = scalar_span;
+      vd_used = !scalar_zero;
+      vd_whole = scalar_whole;
+      vd_partial = scalar_partial;
       vs1_used = 1'b1;
       vs2_used = 1'b1;
-      vs2_span = index_span;
+      vs2_whole = ScalarW'(index_whole);
+      vs2_partial = index_partial;
     end
     // A zero count touches no register.
-    if (cand_count_zero) begin
+    if (count_zero) begin
       vd_used  = 1'b0;
       vs1_used = 1'b0;
       vs2_used = 1'b0;
     end
+
+    // Steps: destination registers (element-wise, gather) or source registers
+    // (dot, scatter); both are ceil(count / L). A count too large for the
+    // step field is rejected as RANGE, so the truncation never reaches a unit.
+    nsteps = StepW'(count_whole) + StepW'(count_partial);
+    if (head.ew16) begin
+      last_lanes = (head.count[Int16LaneShift-1:0] == '0) ? Int16Lanes :
+          LaneCntW'(head.count[Int16LaneShift-1:0]);
+    end else begin
+      last_lanes = (head.count[Int8LaneShift-1:0] == '0) ? Int8Lanes :
+          LaneCntW'(head.count[Int8LaneShift-1:0]);
+    end
+
+    dec.info = '{
+        exe: exe,
+        ew16: head.ew16,
+        scalar_form: head.scalar_form,
+        tag: head.tag,
+        scalar: head.scalar,
+        vd_head: head.vd_head,
+        vs1_head: head.vs1_head,
+        vs2_head: head.vs2_head,
+        nsteps: nsteps,
+        last_lanes: last_lanes
+    };
+    dec.illegal = !op_listed || (head.rsvd_lo != '0) || (head.rsvd_hi != '0) ||
+        (head.scalar_form && ((head.opcode == OP_AXPY) || op_gather || op_scatter));
+    dec.elementwise = op_elementwise;
+    dec.gather_scatter = op_gather || op_scatter;
+    dec.vd_used = vd_used;
+    dec.vs1_used = vs1_used;
+    dec.vs2_used = vs2_used;
+    dec.vd_huge = |vd_whole[ScalarW-1:RegAddrW];
+    dec.vs1_huge = |vs1_whole[ScalarW-1:RegAddrW];
+    dec.vs2_huge = |vs2_whole[ScalarW-1:RegAddrW];
+    // Tails: 2^13 whole registers or more are out of range by themselves, so
+    // only the low bits enter the 14-bit add, which cannot wrap.
+    dec.vd_tail = group_tail(head.vd_head, vd_whole[RegAddrW-1:0], vd_partial);
+    dec.vs1_tail = group_tail(head.vs1_head, vs1_whole[RegAddrW-1:0], vs1_partial);
+    dec.vs2_tail = group_tail(head.vs2_head, vs2_whole[RegAddrW-1:0], vs2_partial);
+    return dec;
+  endfunction
+
+  cand_dec_t head_dec[CHANNELS];
+  cand_dec_t pick_dec;
+  cand_dec_t cand_dec_q;
+  logic cand_dec_mismatch;
+
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_head_dec
+    assign head_dec[chan] = head_decode(fifo_chk_head_i[chan]);
   end
 
-  // Tails: an offset of 2^13 or more is out of range by itself, so only the
-  // low offset bits enter a 14-bit add that cannot wrap.
-  logic [TailW-1:0] vd_tail_sum;
-  logic [TailW-1:0] vs1_tail_sum;
-  logic [TailW-1:0] vs2_tail_sum;
-  logic vd_range_bad;
-  logic vs1_range_bad;
-  logic vs2_range_bad;
-
-  assign vd_tail_sum = TailW'(cand_cmd.vd_head) + TailW'(vd_span[RegAddrW-1:0]);
-  assign vs1_tail_sum = TailW'(cand_cmd.vs1_head) + TailW'(vs1_span[RegAddrW-1:0]);
-  assign vs2_tail_sum = TailW'(cand_cmd.vs2_head) + TailW'(vs2_span[RegAddrW-1:0]);
-
-  assign vd_range_bad = vd_used && ((|vd_span[SpanW-1:RegAddrW]) || (vd_tail_sum >= TailLimit));
-  assign vs1_range_bad = vs1_used && ((|vs1_span[SpanW-1:RegAddrW]) || (vs1_tail_sum >= TailLimit));
-  assign vs2_range_bad = vs2_used && ((|vs2_span[SpanW-1:RegAddrW]) || (vs2_tail_sum >= TailLimit));
-
-  cmd_ranges_t cand_ranges;
-
-  assign cand_ranges.vd = '{
-          valid: vd_used,
-          head: cand_cmd.vd_head,
-          tail: vd_tail_sum[RegAddrW-1:0]
-      };
-  assign cand_ranges.vs1 = '{
-          valid: vs1_used,
-          head: cand_cmd.vs1_head,
-          tail: vs1_tail_sum[RegAddrW-1:0]
-      };
-  assign cand_ranges.vs2 = '{
-          valid: vs2_used,
-          head: cand_cmd.vs2_head,
-          tail: vs2_tail_sum[RegAddrW-1:0]
-      };
-
-  // Steps: destination registers (element-wise, gather) or source registers
-  // (dot, scatter); both are ceil(count / L). A count too large for the step
-  // field is rejected as RANGE, so the truncation never reaches a unit.
-  logic [StepW-1:0] cand_nsteps;
-  logic [LaneCntW-1:0] cand_last_lanes;
-
-  assign cand_nsteps = cand_count_zero ? '0 : (StepW'(count_span) + StepW'(1));
-
+  // One-hot AND-OR select of the picked channel's decode; zero without a
+  // pick, when the register below does not load.
   always_comb begin
-    if (cand_cmd.ew16) begin
-      cand_last_lanes = (cand_cmd.count[Int16LaneShift-1:0] == '0) ? Int16Lanes :
-          LaneCntW'(cand_cmd.count[Int16LaneShift-1:0]);
-    end else begin
-      cand_last_lanes = (cand_cmd.count[Int8LaneShift-1:0] == '0) ? Int8Lanes :
-          LaneCntW'(cand_cmd.count[Int8LaneShift-1:0]);
+    pick_dec = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      pick_dec = pick_dec | (head_dec[chan] & {$bits(cand_dec_t) {sched_chk_pick_onehot_i[chan]}});
     end
   end
 
-  assign chk_sched_info_o = '{
-          exe: cand_exe,
-          ew16: cand_cmd.ew16,
-          scalar_form: cand_cmd.scalar_form,
-          tag: cand_cmd.tag,
-          scalar: cand_cmd.scalar,
-          vd_head: cand_cmd.vd_head,
-          vs1_head: cand_cmd.vs1_head,
-          vs2_head: cand_cmd.vs2_head,
-          nsteps: cand_nsteps,
-          last_lanes: cand_last_lanes
-      };
-  assign chk_sched_ranges_o = cand_ranges;
+  // Loaded with the scheduler's candidate register, so the two always hold
+  // the same command.
+  iv_tmr_reg #(
+      .WIDTH($bits(cand_dec_t))
+  ) u_cand_dec_tmr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (sched_chk_pick_valid_i),
+      .d_i       (pick_dec),
+      .q_o       (cand_dec_q),
+      .mismatch_o(cand_dec_mismatch)
+  );
+
+  assign tmr_mismatch_o = (|rd_window_mismatch) || (|wr_window_mismatch) || (|lock_mismatch) ||
+      cand_dec_mismatch;
 
   // ---------------------------------------------------------------------------
-  // Start checks
+  // Check cycle: windows, intra-command overlap and hazards on the registered
+  // ranges, side by side, then the verdict
   // ---------------------------------------------------------------------------
-  logic illegal_fail;
+  cmd_ranges_t cand_ranges;
+
+  assign cand_ranges.vd = '{
+          valid: cand_dec_q.vd_used,
+          head: cand_dec_q.info.vd_head,
+          tail: cand_dec_q.vd_tail[RegAddrW-1:0]
+      };
+  assign cand_ranges.vs1 = '{
+          valid: cand_dec_q.vs1_used,
+          head: cand_dec_q.info.vs1_head,
+          tail: cand_dec_q.vs1_tail[RegAddrW-1:0]
+      };
+  assign cand_ranges.vs2 = '{
+          valid: cand_dec_q.vs2_used,
+          head: cand_dec_q.info.vs2_head,
+          tail: cand_dec_q.vs2_tail[RegAddrW-1:0]
+      };
+
+  // RANGE: a used group with 2^13 whole registers or more, or a tail at or
+  // past NREG (the 14-bit tail cannot wrap).
   logic range_fail;
+
+  assign range_fail = (cand_dec_q.vd_used &&
+                       (cand_dec_q.vd_huge || (cand_dec_q.vd_tail >= TailLimit))) ||
+      (cand_dec_q.vs1_used && (cand_dec_q.vs1_huge || (cand_dec_q.vs1_tail >= TailLimit))) ||
+      (cand_dec_q.vs2_used && (cand_dec_q.vs2_huge || (cand_dec_q.vs2_tail >= TailLimit)));
+
+  assign chk_sched_info_o = cand_dec_q.info;
+  assign chk_sched_ranges_o = cand_ranges;
+
   logic window_fail;
   logic overlap_fail;
   logic hazard_wait;
   window_t cand_rd_window;
   window_t cand_wr_window;
   logic [CHANNELS-1:0] chan_hazard;
-
-  assign illegal_fail = !op_listed || (cand_cmd.rsvd_lo != '0) || (cand_cmd.rsvd_hi != '0) ||
-      (cand_cmd.scalar_form && ((cand_cmd.opcode == OP_AXPY) || op_gather || op_scatter)) ||
-      ((op_gather || op_scatter) && !GatherScatterBuilt);
-
-  assign range_fail = vd_range_bad || vs1_range_bad || vs2_range_bad;
 
   // One-hot select of the candidate channel's windows.
   always_comb begin
@@ -391,10 +480,10 @@ module iv_group_checker
 
   assign vd_vs1_overlap = ranges_overlap(cand_ranges.vd, cand_ranges.vs1);
   assign vd_vs2_overlap = ranges_overlap(cand_ranges.vd, cand_ranges.vs2);
-  assign vd_vs1_partial = vd_vs1_overlap && (cand_cmd.vd_head != cand_cmd.vs1_head);
-  assign vd_vs2_partial = vd_vs2_overlap && (cand_cmd.vd_head != cand_cmd.vs2_head);
-  assign overlap_fail = (op_elementwise && (vd_vs1_partial || vd_vs2_partial)) ||
-      ((op_gather || op_scatter) && (vd_vs1_overlap || vd_vs2_overlap));
+  assign vd_vs1_partial = vd_vs1_overlap && (cand_ranges.vd.head != cand_ranges.vs1.head);
+  assign vd_vs2_partial = vd_vs2_overlap && (cand_ranges.vd.head != cand_ranges.vs2.head);
+  assign overlap_fail = (cand_dec_q.elementwise && (vd_vs1_partial || vd_vs2_partial)) ||
+      (cand_dec_q.gather_scatter && (vd_vs1_overlap || vd_vs2_overlap));
 
   // Read-after-write and write-after-anything against other channels' active
   // commands and older reservations; two sources reading the same registers
@@ -430,7 +519,7 @@ module iv_group_checker
     end else if (sched_chk_ecc_err_i) begin
       chk_sched_verdict_o = CHK_REJECT;
       chk_sched_err_o = ERR_CMD_ECC;
-    end else if (illegal_fail) begin
+    end else if (cand_dec_q.illegal) begin
       chk_sched_verdict_o = CHK_REJECT;
       chk_sched_err_o = ERR_ILLEGAL;
     end else if (range_fail) begin

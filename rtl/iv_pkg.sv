@@ -24,10 +24,6 @@ package iv_pkg;
   localparam int unsigned WqDepth = 8;  // write queue entries (sequencer credits)
   localparam int unsigned FixDepth = 4;  // correction write-back queue entries
 
-  // The gather/scatter unit is wired in only when this is set; while clear the
-  // group checker rejects both opcodes as ILLEGAL.
-  localparam bit GatherScatterBuilt = 1'b0;
-
   // Gather/scatter slices: a slice is a budget of port slots, at least
   // GsSliceFactor x SLICE, and at least the worst case of one register.
   localparam int unsigned GsSliceFactor = 3;

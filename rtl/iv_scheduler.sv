@@ -18,14 +18,15 @@ module iv_scheduler
     output logic [CHANNELS-1:0] sched_fifo_pop_o,
     output logic [CHANNELS-1:0] sched_fifo_flush_o,
 
-    // Group checker: candidate, active commands, verdict
+    // Group checker: pick, candidate, active commands, verdict
+    output logic                        sched_chk_pick_valid_o,
+    output logic         [CHANNELS-1:0] sched_chk_pick_onehot_o,
     output logic                        sched_chk_valid_o,
     output logic         [   ChanW-1:0] sched_chk_chan_o,
-    output cmd_t                        sched_chk_cmd_o,
     output logic                        sched_chk_ecc_err_o,
     output logic         [CHANNELS-1:0] sched_chk_active_o,
     output logic         [CHANNELS-1:0] sched_chk_reserved_o,
-    output cmd_ranges_t                 sched_chk_ranges_o  [CHANNELS],
+    output cmd_ranges_t                 sched_chk_ranges_o     [CHANNELS],
     input  chk_verdict_e                chk_sched_verdict_i,
     input  err_e                        chk_sched_err_i,
     input  cmd_info_t                   chk_sched_info_i,
@@ -39,10 +40,12 @@ module iv_scheduler
     input  slice_rpt_t                seq_sched_rpt_i,
     output logic       [CHANNELS-1:0] sched_seq_abort_o,
 
-    // Lane datapath
+    // Lane datapath and gather/scatter unit
     output cmd_info_t             sched_dp_info_o       [CHANNELS],
     input  logic                  dp_sched_abort_valid_i,
     input  logic      [ChanW-1:0] dp_sched_abort_chan_i,
+    input  logic                  gs_sched_abort_valid_i,
+    input  logic      [ChanW-1:0] gs_sched_abort_chan_i,
 
     // Write queue
     input logic             wq_sched_retire_valid_i,
@@ -50,6 +53,10 @@ module iv_scheduler
     input logic             wq_sched_retire_aborted_i,
     input logic             wq_sched_write_valid_i,
     input logic [ChanW-1:0] wq_sched_write_chan_i,
+    input logic [StepW-1:0] wq_sched_write_inc_i,
+    input logic             wq_sched_flag_valid_i,
+    input logic [ChanW-1:0] wq_sched_flag_chan_i,
+    input logic [FlagW-1:0] wq_sched_flags_i,
 
     // Front end
     input  logic         [CHANNELS-1:0] fe_sched_resume_i,
@@ -107,10 +114,10 @@ module iv_scheduler
     logic [FlagW-1:0] flags;
   } chan_ctl_t;
 
-  // Start candidate: the head command of one channel, checked next cycle.
+  // Start candidate: the channel whose head is checked next cycle. The
+  // group checker registers the head's decoded fields and ranges beside it.
   typedef struct packed {
     logic [ChanW-1:0] chan;
-    cmd_t             cmd;
     logic             ecc_err;
   } cand_t;
 
@@ -122,28 +129,36 @@ module iv_scheduler
   } fe_event_t;
 
   typedef struct packed {
-    logic             found;
-    logic [ChanW-1:0] chan;
+    logic                found;
+    logic [ChanW-1:0]    chan;
+    logic [CHANNELS-1:0] onehot;
   } rr_pick_t;
 
-  // First requesting channel at or after the pointer, wrapping at CHANNELS.
+  // First requesting channel at or after the pointer, wrapping at CHANNELS:
+  // the lowest request at or above the pointer, else the lowest of all. Two
+  // masked priority picks side by side keep the pick shallow; the one-hot
+  // result selects a decoded FIFO head with one AND-OR level per bit.
   function automatic rr_pick_t rr_pick(input logic [CHANNELS-1:0] request,
                                        input logic [ChanW-1:0] pointer);
     rr_pick_t pick;
-    logic [ChanW:0] index;
-    logic [MaxChannels-1:0] request_all;
-    // Widened so that a channel number indexes it for any CHANNELS.
-    request_all = MaxChannels'(request);
-    pick = '0;
-    // Highest offset first so that the nearest request is the one kept.
-    for (int offset = CHANNELS - 1; offset >= 0; offset--) begin
-      index = {1'b0, pointer} + (ChanW + 1)'(offset);
-      if (index >= (ChanW + 1)'(CHANNELS)) begin
-        index = index - (ChanW + 1)'(CHANNELS);
-      end
-      if (request_all[index[ChanW-1:0]]) begin
-        pick.found = 1'b1;
-        pick.chan  = index[ChanW-1:0];
+    logic [CHANNELS-1:0] upper;
+    logic [CHANNELS-1:0] pool;
+    logic [CHANNELS-1:0] taken;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      upper[chan] = request[chan] && (ChanW'(chan) >= pointer);
+    end
+    pool  = (upper != '0) ? upper : request;
+    // Lowest set bit: a bit wins when no lower bit of the pool is set.
+    taken = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      taken[chan] = pool[chan] && ((pool & ((CHANNELS'(1) << chan) - CHANNELS'(1))) == '0);
+    end
+    pick.found  = (request != '0);
+    pick.onehot = taken;
+    pick.chan   = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (taken[chan]) begin
+        pick.chan = pick.chan | ChanW'(chan);
       end
     end
     return pick;
@@ -191,7 +206,6 @@ module iv_scheduler
   logic                       resv_en;
   logic        [CHANNELS-1:0] chan_reserved_q;
   logic        [CHANNELS-1:0] resv_take;
-  logic        [CHANNELS-1:0] resv_drop;
   logic        [CHANNELS-1:0] chan_waiting_next;
   // Age view of the registered candidate.
   logic                       cand_reserved;
@@ -221,7 +235,10 @@ module iv_scheduler
   // candidate in the cycle it is visible. The channel under check this cycle is
   // skipped: its verdict is applied now and it may no longer be waiting. A
   // channel whose previous context is still in the sequencer is skipped too,
-  // so a late progress report can never land on the next command.
+  // so a late progress report can never land on the next command. The group
+  // checker decodes every FIFO head in this cycle, beside the pick, selects
+  // the picked one's decode by the one-hot and registers it with the
+  // candidate: the check of the next cycle then starts from flops.
   // ---------------------------------------------------------------------------
   assign start_pick  = rr_pick(start_request, start_ptr_q);
   assign start_ptr_d = next_chan(start_pick.chan);
@@ -229,9 +246,12 @@ module iv_scheduler
   always_comb begin
     cand_valid_d = init_done_i && start_pick.found;
     cand_d.chan = start_pick.chan;
-    cand_d.cmd = fifo_sched_head_i[start_pick.chan[ChanIdxW-1:0]];
-    cand_d.ecc_err = fifo_sched_head_ecc_err_i[start_pick.chan[ChanIdxW-1:0]];
+    cand_d.ecc_err = |(fifo_sched_head_ecc_err_i & start_pick.onehot);
   end
+
+  // Zero without a pick, so the checker's select is zero as well.
+  assign sched_chk_pick_valid_o  = cand_valid_d;
+  assign sched_chk_pick_onehot_o = start_pick.onehot & {CHANNELS{cand_valid_d}};
 
   iv_tmr_reg #(
       .WIDTH(1)
@@ -268,7 +288,6 @@ module iv_scheduler
 
   assign sched_chk_valid_o   = cand_valid_q;
   assign sched_chk_chan_o    = cand_q.chan;
-  assign sched_chk_cmd_o     = cand_q.cmd;
   assign sched_chk_ecc_err_o = cand_q.ecc_err;
 
   // ---------------------------------------------------------------------------
@@ -319,6 +338,8 @@ module iv_scheduler
     logic                  rpt_hit;
     logic                  abort_hit;
     logic                  write_hit;
+    logic                  flag_hit;
+    logic                  state_event;
     logic                  retire_hit;
     logic                  retire_ok;
     logic                  retire_abort;
@@ -327,6 +348,7 @@ module iv_scheduler
     logic                  running;
     logic      [StepW-1:0] written_now;
     logic      [FlagW-1:0] flag_set;
+    logic      [FlagW-1:0] flags_kept;
     logic      [FlagW-1:0] flags_d;
 
     assign running = (chan_state_q[chan_idx] == CH_ACTIVE) ||
@@ -340,11 +362,15 @@ module iv_scheduler
     assign wait_hit = verdict_hit && (chk_sched_verdict_i == CHK_WAIT);
     assign zero_done = start_hit && (chk_sched_info_i.nsteps == '0);
 
-    assign ctx_hit = ctx_handshake && (slice_pick.chan == ChanId);
+    assign ctx_hit = ctx_handshake && slice_pick.onehot[chan_idx];
     assign rpt_hit = seq_sched_rpt_valid_i && (seq_sched_rpt_i.chan == ChanId);
-    assign abort_hit = dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId) &&
+    // Either abort source may name this channel; the two name different
+    // channels when they pulse together.
+    assign abort_hit = ((dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId)) ||
+                        (gs_sched_abort_valid_i && (gs_sched_abort_chan_i == ChanId))) &&
                        (chan_state_q[chan_idx] == CH_ACTIVE);
     assign write_hit = wq_sched_write_valid_i && (wq_sched_write_chan_i == ChanId) && running;
+    assign flag_hit = wq_sched_flag_valid_i && (wq_sched_flag_chan_i == ChanId) && running;
     assign retire_hit = wq_sched_retire_valid_i && (wq_sched_retire_chan_i == ChanId) && running;
     assign retire_ok = retire_hit && !wq_sched_retire_aborted_i;
     assign retire_abort = retire_hit && wq_sched_retire_aborted_i;
@@ -353,13 +379,18 @@ module iv_scheduler
     assign halt_flush = fe_sched_flush_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
     assign halt_resume = fe_sched_resume_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
 
-    // The write leaving the queue in the retire cycle still counts.
-    assign written_now = chan_ctl_q[chan_idx].written + StepW'(write_hit);
+    // The write leaving the queue in the retire cycle still counts. A write
+    // adds its entry's increment: one register, or a scatter run's elements.
+    assign written_now = write_hit ? (chan_ctl_q[chan_idx].written + wq_sched_write_inc_i) :
+        chan_ctl_q[chan_idx].written;
 
-    // Sticky flags have no source until the gather/scatter unit exists.
-    assign flag_set = '0;
-    assign flags_d = (chan_ctl_q[chan_idx].flags | flag_set) &
-                     ~{FlagW{fe_sched_clear_flags_i[chan_idx]}};
+    // Sticky flags: an entry that leaves the queue with flags ORs them in
+    // while the command runs, so the last entry's flags land with its retire
+    // and before the DONE event. A flag set in the cycle of a CLEAR_FLAGS
+    // survives it, like a push in the cycle of a flush: it is the newer event.
+    assign flag_set = flag_hit ? wq_sched_flags_i : '0;
+    assign flags_kept = chan_ctl_q[chan_idx].flags & ~{FlagW{fe_sched_clear_flags_i[chan_idx]}};
+    assign flags_d = flags_kept | flag_set;
 
     assign start_request[chan_idx] = fifo_sched_head_valid_i[chan_idx] &&
                                      ((chan_state_q[chan_idx] == CH_IDLE) ||
@@ -395,16 +426,16 @@ module iv_scheduler
         end
         CH_WAITING: begin
           if (start_hit) begin
-            ctl_d.tag        = cand_q.cmd.tag;
+            ctl_d.tag        = chk_sched_info_i.tag;
             ctl_d.next_step  = '0;
             ctl_d.written    = '0;
             ctl_d.all_issued = 1'b0;
             // A zero count retires at once, with no pool access.
             ctl_d.state      = zero_done ? CH_IDLE : CH_ACTIVE;
           end else if (reject_hit) begin
-            ctl_d.tag         = cand_q.cmd.tag;
+            ctl_d.tag         = chk_sched_info_i.tag;
             ctl_d.err_code    = chk_sched_err_i;
-            ctl_d.err_tag     = cand_q.cmd.tag;
+            ctl_d.err_tag     = chk_sched_info_i.tag;
             ctl_d.err_written = '0;
             ctl_d.state       = CH_HALTED;
           end else if (!fifo_sched_head_valid_i[chan_idx]) begin
@@ -435,18 +466,26 @@ module iv_scheduler
       endcase
     end
 
-    assign ctl_en = ctx_hit || rpt_hit || write_hit || fe_sched_clear_flags_i[chan_idx] ||
-                    (|flag_set) || (ctl_d.state != chan_state_q[chan_idx]) ||
-                    start_hit || reject_hit || retire_hit;
-    assign info_en = start_hit;
-    // The first WAIT verdict reserves the command's ranges; a start loads the
-    // same ranges again, since the head cannot change while it waits.
+    // The enables come from registered state and this cycle's inputs, never
+    // from the verdict: the verdict is the end of the start-check path and
+    // only steers the data of the registers it updates.
+    assign state_event = ((chan_state_q[chan_idx] == CH_IDLE) && fifo_sched_head_valid_i[chan_idx]) ||
+                         ((chan_state_q[chan_idx] == CH_WAITING) &&
+                          !fifo_sched_head_valid_i[chan_idx]) ||
+                         abort_hit || halt_flush || halt_resume ||
+                         (chan_state_q[chan_idx] > CH_HALTED);
+    assign ctl_en = ctx_hit || rpt_hit || write_hit || flag_hit ||
+                    fe_sched_clear_flags_i[chan_idx] || verdict_hit || retire_hit || state_event;
+    // Every verdict loads the candidate's decoded fields and ranges. The
+    // first WAIT reserves the ranges; later verdicts of the same head load
+    // the same values again, since the head cannot change while it waits.
+    // A rejected command's fields are never read: the channel is halted.
+    assign info_en = verdict_hit;
+    assign ranges_en = verdict_hit;
     assign resv_take[chan_idx] = wait_hit && !chan_reserved_q[chan_idx];
-    assign ranges_en = start_hit || resv_take[chan_idx];
     // A reservation ends when the channel leaves WAITING: START, REJECT or
     // the head going away.
     assign chan_waiting_next[chan_idx] = (ctl_d.state == CH_WAITING);
-    assign resv_drop[chan_idx] = chan_reserved_q[chan_idx] && !chan_waiting_next[chan_idx];
 
     iv_tmr_reg #(
         .WIDTH($bits(chan_ctl_t))
@@ -486,7 +525,7 @@ module iv_scheduler
 
     assign fe_event_d.done[chan_idx] = zero_done || retire_ok;
     assign fe_event_d.error[chan_idx] = reject_hit || retire_abort;
-    assign fe_event_d.flag[chan_idx] = |(flags_d & ~chan_ctl_q[chan_idx].flags);
+    assign fe_event_d.flag[chan_idx] = |(flag_set & ~flags_kept);
 
     assign sched_chk_active_o[chan_idx] = running;
     // The checker reads only the ranges of channels marked active or reserved.
@@ -549,7 +588,8 @@ module iv_scheduler
     end
   end
 
-  assign resv_en = (|resv_take) || (|resv_drop);
+  // A reservation is taken only on a verdict and dropped only while held.
+  assign resv_en = cand_valid_q || (|chan_reserved_q);
 
   iv_tmr_reg #(
       .WIDTH($bits(resv_t))

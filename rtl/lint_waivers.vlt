@@ -1,8 +1,4 @@
 `verilator_config
-// Every waiver of the design's Verilator -Wall lint, each with its reason.
+// Waivers of the design's Verilator -Wall lint, each with its reason: none at
+// present (the lint targets run with -Wall and no suppression).
 
-// The sticky-flag bit positions are set by the gather/scatter address unit,
-// which is not built yet; the scheduler carries the flags field without a
-// source until then.
-lint_off -rule UNUSEDPARAM -file "*iv_pkg.sv" -match "*FlagGatherOor*"
-lint_off -rule UNUSEDPARAM -file "*iv_pkg.sv" -match "*FlagScatterOor*"

@@ -28,6 +28,16 @@ def sim_sources():
     return file_list("iron_vector_sim.f")
 
 
+def checkers(*units):
+    """Bound checkers of `units` (e.g. "iv_pool"), after the reset-seen guard
+    they share; a checker that is missing fails the build list."""
+    paths = [ROOT / "rtl" / "sva" / "iv_sva_arm.sv"]
+    paths += [ROOT / "rtl" / "sva" / f"{unit}_checker.sv" for unit in units]
+    missing = [str(path) for path in paths if not path.exists()]
+    assert not missing, f"missing checker source(s): {missing}"
+    return paths
+
+
 def build_dir(name):
     """Build folder of run `name`; IV_BUILD_ROOT lets parallel runs of the same
     test use separate folders."""

@@ -31,22 +31,19 @@ module iron_vector_checker
 
   localparam int unsigned ScrubBound = 8;
   localparam int unsigned BusBound = 16;
-  // Random initial state may present a clock edge before any reset; the
-  // checks arm only once a reset has been seen.
-  localparam logic [31:0] ArmedKey = 32'hA5C3_5A3C;
+  logic reset_active;
+  logic arm_checks_off;
+  logic armed_unused;
 
-  logic        reset_active;
-  logic [31:0] armed_q;
-
-  assign reset_active = !rst_sync_n || (armed_q != ArmedKey);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      armed_q <= ArmedKey;
-    end else begin
-      armed_q <= armed_q;
-    end
-  end
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(arm_checks_off)
+  );
+  // The design runs on the synchronised reset.
+  assign reset_active = !rst_sync_n || arm_checks_off;
 
   function automatic logic in_range(input range_t range, input logic [RegAddrW-1:0] addr);
     return range.valid && (addr >= range.head) && (addr <= range.tail);

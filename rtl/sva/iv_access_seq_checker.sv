@@ -55,24 +55,16 @@ module iv_access_seq_checker
   localparam int unsigned Lanes8 = DataW / 8;
   localparam int unsigned Lanes16 = DataW / 16;
 
-  // Checks run once a reset has been seen. Verilator can fire a clock edge at
-  // time zero on random initial values, before the bench drives any reset; the
-  // wide key makes a random initial value that looks armed vanishingly rare.
-  // (Naming rst_ni directly in a property beside its asynchronous flops also
-  // makes the lint report it as both a synchronous and an asynchronous net.)
-  localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
-  logic [31:0] arm_q;
-  logic        checks_off;
+  logic checks_off;
+  logic armed_unused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q <= ArmKey;
-    end else begin
-      arm_q <= arm_q;
-    end
-  end
-
-  assign checks_off = !rst_ni || (arm_q != ArmKey);
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(checks_off)
+  );
 
   logic ctx_accept;
   assign ctx_accept = sched_seq_ctx_valid_i && seq_sched_ctx_ready_o;

@@ -20,21 +20,15 @@ module iv_fix_queue_checker
   // asynchronous reset net itself.
   logic reset_active;
 
-  // Checks run once a reset has been seen: the asynchronous reset loads the
-  // key, and a random initial value that looks armed is 1 in 2^32, so random
-  // state before the first reset cannot fire an assertion.
-  localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
-  logic [31:0] arm_q;
+  logic armed_unused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q <= ArmKey;
-    end else begin
-      arm_q <= arm_q;
-    end
-  end
-
-  assign reset_active = !rst_ni || (arm_q != ArmKey);
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(reset_active)
+  );
 
   localparam int unsigned AddrSpace = 1 << RegAddrW;
   // A read's response is visible three cycles after its grant; writes granted

@@ -1,7 +1,7 @@
 // Bound checker of iv_frontend: Wishbone B4 pipelined slave protocol (one
 // response per accepted request, in order, only inside its bus cycle, none
 // accepted in reset), the pool window handshake with its registered port
-// request and the address map's ERR rules, from its own decode.
+// request, the address map's ERR rules from its own decode, and FIFO_CORR.
 module iv_frontend_checker
   import iv_pkg::*;
 #(
@@ -33,7 +33,10 @@ module iv_frontend_checker
     input pool_req_t                fe_arb_req_o,
     input logic                     arb_fe_grant_i,
     input pool_rsp_t                pool_fe_rsp_i,
-    input logic                     init_done_i
+    input logic                     init_done_i,
+    input logic      [CHANNELS-1:0] fifo_fe_corrected_i,
+    // The FIFO_CORR count inside the front end
+    input logic      [        31:0] fifo_corr_count
 );
 
   // Address map of the specification, decoded here independently of the
@@ -41,7 +44,7 @@ module iv_frontend_checker
   localparam logic [15:0] GlobalPageBase = 16'h0800;
   localparam logic [15:0] PoolWindowBase = 16'h1000;
   localparam logic [7:0] ChanLastOffset = 8'h50;  // RETIRED
-  localparam logic [10:0] GlobLastOffset = 11'h060;  // INIT_STATUS
+  localparam logic [10:0] GlobLastOffset = 11'h068;  // FIFO_CORR
   localparam logic [7:0] ChanCmdHiOffset = 8'h08;
   localparam logic [7:0] ChanStatusOffset = 8'h10;
   localparam logic [7:0] ChanErrDetailOffset = 8'h18;
@@ -50,11 +53,12 @@ module iv_frontend_checker
   localparam logic [10:0] GlobScrubCtrlOffset = 11'h010;
   localparam logic [10:0] GlobFaultStatusOffset = 11'h050;
   localparam logic [10:0] GlobFaultEnableOffset = 11'h058;
+  localparam logic [10:0] GlobFifoCorrOffset = 11'h068;
+  localparam logic [31:0] CounterMax = '1;
 
   // Naming rst_ni directly in a property beside the design's asynchronous
   // flops makes the Verilator lint report it as both a synchronous and an
   // asynchronous net.
-  logic                   reset_active;
   logic                   reset_done_q;
   logic                   win_port_grant;
   logic                   accept;
@@ -83,7 +87,18 @@ module iv_frontend_checker
   logic [MaxChannels-1:0] ck_lock_all;
   logic [MaxChannels-1:0] ck_full_all;
 
-  assign reset_active = !rst_ni;
+
+  logic                   checks_armed;
+  logic                   checks_off;
+
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (checks_armed),
+      .checks_off_o(checks_off)
+  );
+
   assign win_port_grant = fe_arb_valid_o && arb_fe_grant_i;
   assign accept = wb_cyc_i && wb_stb_i && !wb_stall_o;
   assign response = wb_ack_o || wb_err_o;
@@ -196,98 +211,106 @@ module iv_frontend_checker
   // Wishbone protocol
   // ---------------------------------------------------------------------------
   // STALL is high in reset and in the cycle after it, so no request is
-  // accepted that the front end could not answer. Not disabled by reset.
+  // accepted that the front end could not answer. Not disabled by reset,
+  // only before the first one.
   a_no_accept_in_reset :
-  assert property (@(posedge clk_i) reset_active |-> !accept);
+  assert property (@(posedge clk_i) disable iff (!checks_armed) !reset_done_q |-> !accept);
 
   a_stall_after_reset :
-  assert property (@(posedge clk_i) disable iff (reset_active) !reset_done_q |-> wb_stall_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) !reset_done_q |-> wb_stall_o);
 
   a_no_accept_after_reset :
-  assert property (@(posedge clk_i) disable iff (reset_active) !reset_done_q |-> !accept);
+  assert property (@(posedge clk_i) disable iff (checks_off) !reset_done_q |-> !accept);
 
   a_ack_err_exclusive :
-  assert property (@(posedge clk_i) disable iff (reset_active) !(wb_ack_o && wb_err_o));
+  assert property (@(posedge clk_i) disable iff (checks_off) !(wb_ack_o && wb_err_o));
 
   a_response_in_cycle :
-  assert property (@(posedge clk_i) disable iff (reset_active) response |-> wb_cyc_i);
+  assert property (@(posedge clk_i) disable iff (checks_off) response |-> wb_cyc_i);
 
   a_response_outstanding :
-  assert property (@(posedge clk_i) disable iff (reset_active) response |-> (outstanding_q != '0));
+  assert property (@(posedge clk_i) disable iff (checks_off) response |-> (outstanding_q != '0));
 
   // Register accesses answer the next cycle and a window access stalls, so
   // at most one request is ever outstanding and order holds by construction.
   a_one_outstanding :
-  assert property (@(posedge clk_i) disable iff (reset_active) outstanding_q <= 2'd1);
+  assert property (@(posedge clk_i) disable iff (checks_off) outstanding_q <= 2'd1);
 
   a_register_answers_next_cycle :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       accept && !ck_window |=> response || !wb_cyc_i);
 
   a_window_stalls :
-  assert property (@(posedge clk_i) disable iff (reset_active) accept && ck_window |=> wb_stall_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) accept && ck_window |=> wb_stall_o);
 
   a_stall_only_while_pending :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       wb_stall_o && reset_done_q |-> win_busy_q);
 
   a_pending_stalls :
-  assert property (@(posedge clk_i) disable iff (reset_active) win_busy_q |-> wb_stall_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) win_busy_q |-> wb_stall_o);
 
   a_stall_released_after_response :
-  assert property (@(posedge clk_i) disable iff (reset_active) response && wb_stall_o |=> !wb_stall_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) response && wb_stall_o |=> !wb_stall_o);
 
   // ---------------------------------------------------------------------------
   // ERR rules: every refused request gets ERR and has no side effect
   // ---------------------------------------------------------------------------
   a_refused_gets_err :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_any |=> wb_err_o || !wb_cyc_i);
 
   a_register_ok_gets_ack :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       accept && !ck_cause_any && !ck_in_pool |=> wb_ack_o || !wb_cyc_i);
 
   a_side_effect_on_accept :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       side_effect |-> accept && wb_we_i && !ck_cause_any && !ck_in_pool);
 
   a_push_not_full :
-  assert property (@(posedge clk_i) disable iff (reset_active) (fe_fifo_push_o & fifo_fe_full_i) == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off) (fe_fifo_push_o & fifo_fe_full_i) == '0);
+
+  // The push is decoded apart from the general path; every accepted,
+  // well-formed CMD_HI write pushes its own channel's FIFO, in its accept cycle.
+  a_cmd_hi_write_pushes :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      accept && wb_we_i && !ck_cause_any && ck_in_chan && (ck_chan_offset == ChanCmdHiOffset)
+      |-> fe_fifo_push_o == CHANNELS'(1 << ck_chan));
 
   a_push_one_channel :
-  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(fe_fifo_push_o));
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(fe_fifo_push_o));
 
   a_lock_set_one_channel :
-  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(fe_chk_lock_set_o));
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(fe_chk_lock_set_o));
 
   // ---------------------------------------------------------------------------
   // Pool window handshake
   // ---------------------------------------------------------------------------
   a_port_only_for_pending :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       fe_arb_valid_o |-> win_busy_q && !win_granted_q);
 
   // The request is a flop: CYC low in one cycle withdraws it in the next.
   a_port_only_in_cycle :
-  assert property (@(posedge clk_i) disable iff (reset_active) !wb_cyc_i |=> !fe_arb_valid_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) !wb_cyc_i |=> !fe_arb_valid_o);
 
   // A write asks for the port only after one cycle of range check.
   a_port_write_checked_first :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_window && wb_we_i |=> !fe_arb_valid_o);
 
   // A range hit of a waiting write withdraws its request the next cycle.
   a_port_write_not_in_range :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && fe_arb_req_o.we && chk_fe_query_hit_i |=> !fe_arb_valid_o);
 
   a_query_is_pending_address :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q |-> fe_chk_query_addr_o == fe_arb_req_o.addr);
 
   a_port_request_stable :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       fe_arb_valid_o && !arb_fe_grant_i |=> $stable(
       fe_arb_req_o
   ));
@@ -295,131 +318,185 @@ module iv_frontend_checker
   // The request is withdrawn only by a refusal (answered ERR) or by CYC,
   // each seen one cycle before.
   a_port_request_held :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       fe_arb_valid_o && !arb_fe_grant_i && wb_cyc_i && !(fe_arb_req_o.we && chk_fe_query_hit_i)
       |=> fe_arb_valid_o);
 
   // A grant is final: a hit in the grant cycle no longer refuses the write.
   a_refused_window_write_err :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && !win_granted_q && !win_port_grant && !response && wb_cyc_i &&
       fe_arb_req_o.we && chk_fe_query_hit_i |=> wb_err_o || !wb_cyc_i);
 
   a_window_write_ack_after_grant :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_port_grant && wb_cyc_i && fe_arb_req_o.we |=> wb_ack_o || !wb_cyc_i);
 
   // Granted as CYC drops: the write lands, no response in a later bus cycle.
   a_window_write_dropped_at_grant :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_port_grant && !wb_cyc_i && fe_arb_req_o.we |=> !response && !wb_stall_o);
 
   a_window_read_answer :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && win_granted_q && !win_dropped_q && wb_cyc_i && win_rsp_bus |->
       (pool_fe_rsp_i.uncorrectable ? wb_err_o :
        (wb_ack_o && (wb_dat_o == pool_fe_rsp_i.data))));
 
   a_window_dropped_silent :
-  assert property (@(posedge clk_i) disable iff (reset_active)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && win_dropped_q |-> !response);
+
+  // ---------------------------------------------------------------------------
+  // FIFO_CORR: every report of every FIFO counted in the cycle it arrives,
+  // saturating, and read back as the count of the accept cycle
+  // ---------------------------------------------------------------------------
+  logic        [31:0] fifo_corr_expect_q;
+  logic               fifo_corr_expect_valid_q;
+  logic        [32:0] fifo_corr_sum;
+  int unsigned        fifo_corr_reports;
+  logic               fifo_corr_read;
+
+  always_comb begin
+    fifo_corr_reports = 0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      fifo_corr_reports = fifo_corr_reports + 32'(fifo_fe_corrected_i[chan]);
+    end
+  end
+
+  assign fifo_corr_sum = {1'b0, fifo_corr_count} + 33'(fifo_corr_reports);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_corr_expect_q <= '0;
+      fifo_corr_expect_valid_q <= 1'b0;
+    end else begin
+      fifo_corr_expect_q <= fifo_corr_sum[32] ? CounterMax : fifo_corr_sum[31:0];
+      fifo_corr_expect_valid_q <= 1'b1;
+    end
+  end
+
+  assign fifo_corr_read = accept && !wb_we_i && ck_in_glob &&
+      (ck_glob_offset == GlobFifoCorrOffset) && !ck_cause_any;
+
+  a_fifo_corr_zero_after_reset :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !fifo_corr_expect_valid_q |-> fifo_corr_count == '0);
+
+  a_fifo_corr_counts_reports :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      fifo_corr_expect_valid_q |-> fifo_corr_count == fifo_corr_expect_q);
+
+  a_fifo_corr_read_back :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      fifo_corr_read |=> !wb_cyc_i || (wb_ack_o && wb_dat_o == 64'($past(
+      fifo_corr_count
+  ))));
+
+  c_fifo_corr_report :
+  cover property (@(posedge clk_i) disable iff (checks_off) fifo_corr_reports != 0);
+
+  c_fifo_corr_reports_together :
+  cover property (@(posedge clk_i) disable iff (checks_off) fifo_corr_reports > 1);
+
+  c_fifo_corr_read :
+  cover property (@(posedge clk_i) disable iff (checks_off) fifo_corr_read);
 
   // ---------------------------------------------------------------------------
   // Covers: each ERR case of the address map, and the window's paths
   // ---------------------------------------------------------------------------
   c_wb_err_sel :
-  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_sel ##1 wb_err_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) accept && ck_cause_sel ##1 wb_err_o);
 
   c_wb_err_align :
-  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_align ##1 wb_err_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) accept && ck_cause_align ##1 wb_err_o);
 
   c_wb_err_chan_missing :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_chan_missing ##1 wb_err_o);
 
   c_wb_err_chan_offset :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_chan_offset ##1 wb_err_o);
 
   c_wb_err_glob_offset :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_glob_offset ##1 wb_err_o);
 
   c_wb_err_pool_range :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_pool_range ##1 wb_err_o);
 
   c_wb_err_chan_readonly :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_chan_readonly ##1 wb_err_o);
 
   c_wb_err_glob_readonly :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       accept && ck_cause_glob_readonly ##1 wb_err_o);
 
   c_wb_err_locked :
-  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_locked ##1 wb_err_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) accept && ck_cause_locked ##1 wb_err_o);
 
   c_wb_err_full :
-  cover property (@(posedge clk_i) disable iff (reset_active) accept && ck_cause_full ##1 wb_err_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) accept && ck_cause_full ##1 wb_err_o);
 
   c_wb_err_window_write_in_range :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && !win_granted_q && !response && wb_cyc_i && fe_arb_req_o.we && chk_fe_query_hit_i
       ##1 wb_err_o);
 
   c_wb_err_window_read_uncorrectable :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && win_rsp_bus && pool_fe_rsp_i.uncorrectable && wb_err_o);
 
   c_window_read_ack :
-  cover property (@(posedge clk_i) disable iff (reset_active) win_busy_q && win_rsp_bus && wb_ack_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) win_busy_q && win_rsp_bus && wb_ack_o);
 
   c_window_write_ack :
-  cover property (@(posedge clk_i) disable iff (reset_active) win_write_granted_q && wb_ack_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) win_write_granted_q && wb_ack_o);
 
   c_window_abandoned_before_grant :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && !win_granted_q && !win_port_grant && !wb_cyc_i);
 
   c_window_read_granted_as_cyc_drops :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_port_grant && !fe_arb_req_o.we && !wb_cyc_i);
 
   c_window_write_granted_as_cyc_drops :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_port_grant && fe_arb_req_o.we && !wb_cyc_i);
 
   c_window_write_granted_in_hit_cycle :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_port_grant && fe_arb_req_o.we && chk_fe_query_hit_i);
 
   c_window_write_hit_while_requesting :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       fe_arb_valid_o && !arb_fe_grant_i && fe_arb_req_o.we && chk_fe_query_hit_i);
 
   c_request_held_off_in_reset :
-  cover property (@(posedge clk_i) reset_active && wb_cyc_i && wb_stb_i);
+  cover property (@(posedge clk_i) disable iff (!checks_armed) !rst_ni && wb_cyc_i && wb_stb_i);
 
   c_request_held_off_after_reset :
-  cover property (@(posedge clk_i) disable iff (reset_active)
-      !reset_done_q && wb_cyc_i && wb_stb_i);
+  cover property (@(posedge clk_i) disable iff (checks_off) !reset_done_q && wb_cyc_i && wb_stb_i);
 
   c_window_abandoned_after_grant :
-  cover property (@(posedge clk_i) disable iff (reset_active)
+  cover property (@(posedge clk_i) disable iff (checks_off)
       win_busy_q && win_dropped_q && win_rsp_bus);
 
   c_window_waits_for_port :
-  cover property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o && !arb_fe_grant_i);
+  cover property (@(posedge clk_i) disable iff (checks_off) fe_arb_valid_o && !arb_fe_grant_i);
 
   c_window_waits_for_init :
-  cover property (@(posedge clk_i) disable iff (reset_active) fe_arb_valid_o && !init_done_i);
+  cover property (@(posedge clk_i) disable iff (checks_off) fe_arb_valid_o && !init_done_i);
 
   c_push :
-  cover property (@(posedge clk_i) disable iff (reset_active) |fe_fifo_push_o);
+  cover property (@(posedge clk_i) disable iff (checks_off) |fe_fifo_push_o);
 
   c_back_to_back :
-  cover property (@(posedge clk_i) disable iff (reset_active) accept ##1 accept && response);
+  cover property (@(posedge clk_i) disable iff (checks_off) accept ##1 accept && response);
 
   // Response fields no property here looks at.
   logic unused_rsp_fields;

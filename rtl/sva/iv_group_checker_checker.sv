@@ -1,7 +1,7 @@
-// Bound checker of iv_group_checker: recomputes the operand ranges with plain
-// integer arithmetic and the start checks from them; a started command never
-// overlaps another channel's active command or older reservation, and windows
-// and locks behave.
+// Bound checker of iv_group_checker: recomputes the operand ranges of the
+// candidate picked in the previous cycle with plain integer arithmetic and the
+// start checks from them; a started command never overlaps another channel's
+// active command or older reservation, and windows and locks behave.
 module iv_group_checker_checker
   import iv_pkg::*;
 #(
@@ -10,9 +10,11 @@ module iv_group_checker_checker
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input cmd_t fifo_chk_head_i[CHANNELS],
+    input logic sched_chk_pick_valid_i,
+    input logic [CHANNELS-1:0] sched_chk_pick_onehot_i,
     input logic sched_chk_valid_i,
     input logic [ChanW-1:0] sched_chk_chan_i,
-    input cmd_t sched_chk_cmd_i,
     input logic sched_chk_ecc_err_i,
     input logic [CHANNELS-1:0] sched_chk_active_i,
     input logic [CHANNELS-1:0] sched_chk_reserved_i,
@@ -45,11 +47,54 @@ module iv_group_checker_checker
   localparam longint unsigned IndexLanes = 4;
   localparam longint unsigned PoolRegs = longint'(NREG);
 
-  // Naming rst_ni directly in a property beside its asynchronous flops makes
-  // the Verilator lint report it as both a synchronous and an asynchronous net.
   logic reset_active;
+  logic armed_unused;
 
-  assign reset_active = !rst_ni;
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(reset_active)
+  );
+
+  // The candidate under check is the head picked in the previous cycle,
+  // rebuilt here from the heads and the pick's one-hot.
+  cmd_t pick_cmd;
+  cmd_t cand_cmd_q;
+  logic pick_prev_q;
+
+  always_comb begin
+    pick_cmd = '0;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if (sched_chk_pick_onehot_i[chan]) begin
+        pick_cmd = pick_cmd | fifo_chk_head_i[chan];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sched_chk_pick_valid_i) begin
+      cand_cmd_q <= pick_cmd;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_prev_q <= 1'b0;
+    end else begin
+      pick_prev_q <= sched_chk_pick_valid_i;
+    end
+  end
+
+  // Decoded outputs of the previous cycle (the reset value during reset).
+  cmd_info_t   info_prev_q;
+  cmd_ranges_t ranges_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    info_prev_q   <= chk_sched_info_o;
+    ranges_prev_q <= chk_sched_ranges_o;
+  end
 
   // ---------------------------------------------------------------------------
   // Reference ranges and start checks, in 64-bit integers (nothing can wrap)
@@ -82,7 +127,7 @@ module iv_group_checker_checker
   chk_verdict_e ref_verdict;
   err_e ref_err;
 
-  assign cand = sched_chk_cmd_i;
+  assign cand = cand_cmd_q;
 
   function automatic logic spans_meet(longint unsigned head_a, longint unsigned tail_a,
                                       longint unsigned head_b, longint unsigned tail_b);
@@ -152,7 +197,7 @@ module iv_group_checker_checker
 
     ref_legal = (cand.opcode >= OP_ADD) && (cand.opcode <= OP_DOT);
     if ((cand.opcode == OP_GATHER) || (cand.opcode == OP_SCATTER)) begin
-      ref_legal = GatherScatterBuilt && !cand.scalar_form;
+      ref_legal = !cand.scalar_form;
     end
     if ((cand.opcode == OP_AXPY) && cand.scalar_form) begin
       ref_legal = 1'b0;
@@ -386,6 +431,20 @@ module iv_group_checker_checker
   assign verdict_reject = (chk_sched_verdict_o == CHK_REJECT);
   assign verdict_wait   = (chk_sched_verdict_o == CHK_WAIT);
 
+  // The scheduler registers the candidate when it picks it; a check without
+  // a pick in the previous cycle would read a stale decode.
+  a_check_follows_pick :
+  assert property (@(posedge clk_i) disable iff (reset_active) sched_chk_valid_i |-> pick_prev_q);
+
+  // The decode is selected by the pick's one-hot: at most one channel, and
+  // exactly one when a head is picked.
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (reset_active) $onehot0(
+      sched_chk_pick_onehot_i
+  ) && (!sched_chk_pick_valid_i || $onehot(
+      sched_chk_pick_onehot_i
+  )));
+
   a_verdict_encoded :
   assert property (@(posedge clk_i) disable iff (reset_active)
       verdict_start || verdict_reject || verdict_wait);
@@ -433,17 +492,60 @@ module iv_group_checker_checker
   a_query_hit :
   assert property (@(posedge clk_i) disable iff (reset_active) chk_fe_query_hit_o == ref_query_hit);
 
+  // Every verdict but a rejection hands over the picked command's decode:
+  // the scheduler saves the ranges of a WAIT as the channel's reservation,
+  // which later candidates are checked against.
+  a_wait_ranges :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i && verdict_wait |-> start_ranges_match);
+
+  a_wait_info :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i && verdict_wait |-> start_info_match);
+
+  // The decode is loaded in the pick cycle only: without a pick the decoded
+  // fields hold, whatever the pick lines carry.
+  a_decode_holds_without_pick :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      !pick_prev_q |-> (chk_sched_info_o == info_prev_q) &&
+      (chk_sched_ranges_o == ranges_prev_q));
+
   c_start :
   cover property (@(posedge clk_i) disable iff (reset_active) verdict_start);
 
   c_start_zero_count :
-  cover property (@(posedge clk_i) disable iff (reset_active)
-      verdict_start && (sched_chk_cmd_i.count == '0));
+  cover property (@(posedge clk_i) disable iff (reset_active) verdict_start && (cand.count == '0));
 
   c_start_in_place :
   cover property (@(posedge clk_i) disable iff (reset_active)
       verdict_start && ref_elementwise && chk_sched_ranges_o.vd.valid &&
-      (sched_chk_cmd_i.vd_head == sched_chk_cmd_i.vs1_head));
+      (cand.vd_head == cand.vs1_head));
+
+  // Gather and scatter: starts, a zero scalar
+  // (no source or destination range), overlap rejections and hazards.
+  c_start_gather :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && (cand.opcode == OP_GATHER) && (cand.count != '0));
+
+  c_start_scatter :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && (cand.opcode == OP_SCATTER) && (cand.count != '0));
+
+  c_start_gs_scalar_zero :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      verdict_start && ref_gather_scatter && (cand.count != '0) && (cand.scalar == '0));
+
+  c_reject_gs_overlap :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      ref_gather_scatter && (chk_sched_err_o == ERR_OVERLAP));
+
+  c_reject_gs_range_scalar :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      ref_gather_scatter && (chk_sched_err_o == ERR_RANGE) && (scalar_regs > PoolRegs));
+
+  c_wait_gs :
+  cover property (@(posedge clk_i) disable iff (reset_active)
+      sched_chk_valid_i && verdict_wait && ref_gather_scatter);
 
   c_start_beside_active :
   cover property (@(posedge clk_i) disable iff (reset_active)

@@ -86,21 +86,16 @@ module iv_gs_unit_checker
   localparam int unsigned TrackDepth = 16;
   localparam int unsigned TrackW = $clog2(TrackDepth);
 
-  // Checks run once a reset has been seen: a wide key set in reset makes a
-  // random initial value that looks armed vanishingly rare.
-  localparam logic [31:0] ArmKey = 32'h6A7E_5CA7;
-  logic [31:0] arm_q;
-  logic        checks_off;
+  logic checks_off;
+  logic armed_unused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q <= ArmKey;
-    end else begin
-      arm_q <= arm_q;
-    end
-  end
-
-  assign checks_off = !rst_ni || (arm_q != ArmKey);
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(checks_off)
+  );
 
   logic req_dead;
   logic push;

@@ -21,34 +21,16 @@ module iv_lane_dp_checker
     input logic      [DataW/8-1:0] keep_new_enc_q
 );
 
-  // Reset-seen guard: the checks run only after a clock edge has seen the
-  // reset and rst_ni is high again, so the random initial state before the
-  // first reset never fires one. The reset loads seen_q asynchronously and the
-  // next clock edge with seen_q loaded arms arm_q; sampling rst_ni itself in
-  // clocked logic would make it both a synchronous and an asynchronous net.
-  // The wide keys make a random initial value that looks loaded or armed
-  // vanishingly rare.
-  localparam logic [31:0] SeenKey = 32'hC3A5_5A3C;
-  localparam logic [31:0] ArmKey = 32'h5ECA_0A11;
-  logic [31:0] seen_q;
-  logic [31:0] arm_q;
-  logic        checks_off;
+  logic checks_off;
+  logic armed_unused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q <= SeenKey;
-    end else begin
-      seen_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (seen_q == SeenKey) begin
-      arm_q <= ArmKey;
-    end
-  end
-
-  assign checks_off = !rst_ni || (arm_q != ArmKey);
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(checks_off)
+  );
 
   typedef enum logic [1:0] {
     KIND_NORMAL,

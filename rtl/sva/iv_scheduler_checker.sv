@@ -1,7 +1,7 @@
 // Bound assertions of iv_scheduler: active commands never conflict, a started
 // command never falls back to waiting, reservations follow an age model, at
 // most one context per channel in the sequencer, FIFO pops only on retirement
-// or rejection; covers of the events.
+// or rejection, WRITTEN and sticky flags follow the write queue; covers.
 module iv_scheduler_checker
   import iv_pkg::*;
 #(
@@ -15,9 +15,10 @@ module iv_scheduler_checker
     input logic         [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
     input logic         [CHANNELS-1:0] sched_fifo_pop_o,
     input logic         [CHANNELS-1:0] sched_fifo_flush_o,
+    input logic                        sched_chk_pick_valid_o,
+    input logic         [CHANNELS-1:0] sched_chk_pick_onehot_o,
     input logic                        sched_chk_valid_o,
     input logic         [   ChanW-1:0] sched_chk_chan_o,
-    input cmd_t                        sched_chk_cmd_o,
     input logic                        sched_chk_ecc_err_o,
     input err_e                        chk_sched_err_i,
     input chk_verdict_e                chk_sched_verdict_i,
@@ -33,15 +34,23 @@ module iv_scheduler_checker
     input slice_rpt_t                  seq_sched_rpt_i,
     input logic                        dp_sched_abort_valid_i,
     input logic         [   ChanW-1:0] dp_sched_abort_chan_i,
+    input logic                        gs_sched_abort_valid_i,
+    input logic         [   ChanW-1:0] gs_sched_abort_chan_i,
     input logic                        wq_sched_retire_valid_i,
     input logic         [   ChanW-1:0] wq_sched_retire_chan_i,
     input logic                        wq_sched_retire_aborted_i,
     input logic                        wq_sched_write_valid_i,
     input logic         [   ChanW-1:0] wq_sched_write_chan_i,
+    input logic         [   StepW-1:0] wq_sched_write_inc_i,
+    input logic                        wq_sched_flag_valid_i,
+    input logic         [   ChanW-1:0] wq_sched_flag_chan_i,
+    input logic         [   FlagW-1:0] wq_sched_flags_i,
     input logic         [CHANNELS-1:0] fe_sched_resume_i,
     input logic         [CHANNELS-1:0] fe_sched_flush_i,
+    input logic         [CHANNELS-1:0] fe_sched_clear_flags_i,
     input logic         [CHANNELS-1:0] sched_fe_done_o,
     input logic         [CHANNELS-1:0] sched_fe_error_o,
+    input logic         [CHANNELS-1:0] sched_fe_flag_o,
     input cmd_info_t                   sched_dp_info_o          [CHANNELS],
     input chan_status_t                sched_fe_status_o        [CHANNELS],
     input chan_state_e                 chan_state_q             [CHANNELS],
@@ -64,22 +73,16 @@ module iv_scheduler_checker
         ranges_overlap(cmd_b.vd, cmd_a.vs2);
   endfunction
 
-  // Checks run once a reset has been seen: Verilator can fire a clock edge at
-  // time zero on random initial values, before the bench drives a reset. The
-  // wide key makes a random initial value that looks armed vanishingly rare.
-  localparam logic [31:0] ArmKey = 32'h5C4E_D0A1;
-  logic [31:0] arm_q;
-  logic        checks_off;
+  logic checks_off;
+  logic armed_unused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arm_q <= ArmKey;
-    end else begin
-      arm_q <= arm_q;
-    end
-  end
-
-  assign checks_off = !rst_ni || (arm_q != ArmKey);
+  // Checks run once a clock edge has seen the reset.
+  iv_sva_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .armed_o     (armed_unused),
+      .checks_off_o(checks_off)
+  );
 
   // Per-channel views as packed module-level vectors: Verilator mis-evaluates
   // temporal properties on generate-local signals and unpacked-array elements.
@@ -96,6 +99,10 @@ module iv_scheduler_checker
   logic         [   CHANNELS-1:0]               ctx_hit;
   logic         [   CHANNELS-1:0]               rpt_hit;
   logic         [   CHANNELS-1:0]               write_hit;
+  logic         [   CHANNELS-1:0]               flag_hit;
+  logic         [   CHANNELS-1:0][   FlagW-1:0] flags_kept;
+  logic         [   CHANNELS-1:0][   FlagW-1:0] flags_expected;
+  logic         [   CHANNELS-1:0]               flag_event_expected;
   logic         [   CHANNELS-1:0]               retire_hit;
   logic         [   CHANNELS-1:0]               abort_hit;
   logic         [   CHANNELS-1:0]               resume_hit;
@@ -130,6 +137,13 @@ module iv_scheduler_checker
   cmd_info_t                                    chk_info_prev_q;
   err_e                                         chk_err_prev_q;
   logic         [       TagW-1:0]               cand_tag_prev_q;
+  // The candidate under check: the head picked in the previous cycle,
+  // rebuilt from the heads and the pick's one-hot.
+  cmd_t                                         pick_cmd;
+  cmd_t                                         cand_cmd_q;
+  logic         [MaxChannels-1:0]               pick_onehot_prev_q;
+  logic         [   CHANNELS-1:0][   FlagW-1:0] flags_expected_prev_q;
+  logic         [   CHANNELS-1:0]               flag_event_expected_prev_q;
   logic         [      StepW-1:0]               rpt_next_step_prev_q;
   logic                                         rpt_all_issued_prev_q;
   slice_ctx_t                                   ctx_prev_q;
@@ -158,12 +172,21 @@ module iv_scheduler_checker
     assign ctx_hit[chan_idx] = ctx_handshake && (sched_seq_ctx_o.chan == ChanId);
     assign rpt_hit[chan_idx] = seq_sched_rpt_valid_i && (seq_sched_rpt_i.chan == ChanId);
     assign write_hit[chan_idx] = wq_sched_write_valid_i && (wq_sched_write_chan_i == ChanId);
-    assign abort_hit[chan_idx] = dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId);
+    assign flag_hit[chan_idx] = wq_sched_flag_valid_i && (wq_sched_flag_chan_i == ChanId) &&
+        running[chan_idx];
+    assign abort_hit[chan_idx] = (dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId)) ||
+        (gs_sched_abort_valid_i && (gs_sched_abort_chan_i == ChanId));
     assign retire_hit[chan_idx] = wq_sched_retire_valid_i && (wq_sched_retire_chan_i == ChanId);
     assign resume_hit[chan_idx] = (chan_state_q[chan_idx] == CH_HALTED) &&
         fe_sched_resume_i[chan_idx] && !fe_sched_flush_i[chan_idx];
     assign written_with_event[chan_idx] = status_now[chan_idx].written +
-        StepW'(write_hit[chan_idx]);
+        (write_hit[chan_idx] ? wq_sched_write_inc_i : '0);
+    // Sticky flags: a flag set in the cycle of a clear survives it.
+    assign flags_kept[chan_idx] = status_now[chan_idx].flags &
+        ~{FlagW{fe_sched_clear_flags_i[chan_idx]}};
+    assign flags_expected[chan_idx] = flags_kept[chan_idx] |
+        (flag_hit[chan_idx] ? wq_sched_flags_i : '0);
+    assign flag_event_expected[chan_idx] = |(flags_expected[chan_idx] & ~flags_kept[chan_idx]);
 
     assign ranges_now[chan_idx] = sched_chk_ranges_o[chan_idx];
     assign cand_self[chan_idx] = (sched_chk_chan_o == ChanId);
@@ -188,11 +211,17 @@ module iv_scheduler_checker
   end
 
   always_ff @(posedge clk_i) begin
-    init_done_prev_q          <= init_done_i;
-    in_seq_prev_q             <= chan_in_seq_q;
-    chk_info_prev_q           <= chk_sched_info_i;
-    chk_err_prev_q            <= chk_sched_err_i;
-    cand_tag_prev_q           <= sched_chk_cmd_o.tag;
+    init_done_prev_q           <= init_done_i;
+    in_seq_prev_q              <= chan_in_seq_q;
+    chk_info_prev_q            <= chk_sched_info_i;
+    chk_err_prev_q             <= chk_sched_err_i;
+    cand_tag_prev_q            <= cand_cmd_q.tag;
+    flags_expected_prev_q      <= flags_expected;
+    flag_event_expected_prev_q <= flag_event_expected;
+    pick_onehot_prev_q         <= MaxChannels'(sched_chk_pick_onehot_o);
+    if (sched_chk_pick_valid_o) begin
+      cand_cmd_q <= pick_cmd;
+    end
     rpt_next_step_prev_q      <= seq_sched_rpt_i.next_step;
     rpt_all_issued_prev_q     <= seq_sched_rpt_i.all_issued;
     ctx_prev_q                <= sched_seq_ctx_o;
@@ -200,6 +229,15 @@ module iv_scheduler_checker
     written_with_event_prev_q <= written_with_event;
     for (int chan = 0; chan < CHANNELS; chan++) begin
       tag_prev_q[chan] <= status_now[chan].tag;
+    end
+  end
+
+  always_comb begin
+    pick_cmd = '0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (sched_chk_pick_onehot_o[chan]) begin
+        pick_cmd = pick_cmd | head_now[chan];
+      end
     end
   end
 
@@ -251,6 +289,44 @@ module iv_scheduler_checker
     end
   end
 
+  // Pick and check: a channel is eligible for the pick while its head is
+  // valid, it is idle or waiting, it has no context in the sequencer and it
+  // is not the candidate under check; the pick of cycle t is checked in t+1.
+  // Registered views of the pick cycle let the check-cycle properties look
+  // back across the edge without temporal operators on array elements.
+  logic        [   CHANNELS-1:0] pick_eligible;
+  logic        [MaxChannels-1:0] pick_eligible_prev_q;
+  logic        [MaxChannels-1:0] pop_or_flush_prev_q;
+  logic        [   CHANNELS-1:0] start_live;
+  logic        [   CHANNELS-1:0] start_live_prev_q;
+  logic        [   CHANNELS-1:0] wait_hit;
+  logic        [   CHANNELS-1:0] wait_hit_prev_q;
+  cmd_ranges_t                   chk_ranges_prev_q;
+  logic        [   CHANNELS-1:0] ranges_visible;
+  logic        [   CHANNELS-1:0] start_visible;
+
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_pick_view
+    assign pick_eligible[chan_idx] = fifo_sched_head_valid_i[chan_idx] &&
+        ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) &&
+        !chan_in_seq_q[chan_idx] && !(sched_chk_valid_o && cand_self[chan_idx]);
+    // A start with steps to run; a zero count retires in its start cycle.
+    assign start_live[chan_idx] = start_hit[chan_idx] && (chk_sched_info_i.nsteps != '0);
+    assign wait_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_WAIT);
+    assign ranges_visible[chan_idx] = (ranges_now[chan_idx] == chk_ranges_prev_q);
+    // In the cycle after its start the command is an active command, with
+    // the ranges it was checked with, for whichever candidate is checked.
+    assign start_visible[chan_idx] = !start_live_prev_q[chan_idx] ||
+        (sched_chk_active_o[chan_idx] && ranges_visible[chan_idx]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_eligible_prev_q <= MaxChannels'(pick_eligible);
+    pop_or_flush_prev_q  <= MaxChannels'(sched_fifo_pop_o | sched_fifo_flush_o);
+    start_live_prev_q    <= start_live;
+    wait_hit_prev_q      <= wait_hit;
+    chk_ranges_prev_q    <= chk_sched_ranges_i;
+  end
+
   // Channels that have had a slice since reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,12 +361,88 @@ module iv_scheduler_checker
       !in_seq_all[sched_seq_ctx_o.chan] && !all_issued_all[sched_seq_ctx_o.chan] &&
       (state_now[sched_seq_ctx_o.chan] == CH_ACTIVE));
 
+  // The candidate under check is the one picked in the previous cycle.
+  a_cand_picked :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_pick_valid_o |=> sched_chk_valid_o);
+
+  a_no_check_without_pick :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !sched_chk_pick_valid_o |=> !sched_chk_valid_o);
+
+  // The checker selects the picked head's decode by the one-hot: at most one
+  // channel, exactly one when a head is picked, none otherwise.
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+      sched_chk_pick_onehot_o
+  ) && (sched_chk_pick_valid_o ? $onehot(
+      sched_chk_pick_onehot_o
+  ) : (sched_chk_pick_onehot_o == '0)));
+
+  // The one-hot names the channel registered as the candidate.
+  a_pick_onehot_cand :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_valid_o |-> (32'(sched_chk_chan_o) < CHANNELS) &&
+      pick_onehot_prev_q[sched_chk_chan_o]);
+
+  // A pick is made whenever a channel is eligible once the pool is zeroized,
+  // so a head that reaches an idle channel is decided in the next cycle.
+  a_pick_when_eligible :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_pick_valid_o == (init_done_i && (|pick_eligible)));
+
+  // The candidate was eligible when picked: idle or waiting with a valid
+  // head, so no abort, retire or halt could touch it between pick and check.
+  a_cand_was_eligible :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_valid_o |-> (32'(sched_chk_chan_o) < CHANNELS) &&
+      pick_eligible_prev_q[sched_chk_chan_o]);
+
+  // Neither a pop nor a FLUSH moved the candidate's FIFO head between pick
+  // and check; with a_cand_is_head the checked fields are the head's own.
+  a_cand_not_popped :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      sched_chk_valid_o |-> !pop_or_flush_prev_q[sched_chk_chan_o]);
+
+  // A command started in cycle t is active, with its checked ranges, for the
+  // check of cycle t+1; a WAIT in cycle t is a reservation in t+1.
+  a_start_visible :
+  assert property (@(posedge clk_i) disable iff (checks_off) &start_visible);
+
+  a_wait_reserves :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (wait_hit_prev_q & ~chan_reserved_q) == '0);
+
   // A waiting offer holds still unless its channel aborts meanwhile.
   a_offer_stable :
   assert property (@(posedge clk_i) disable iff (checks_off)
       sched_seq_ctx_valid_o && !seq_sched_ctx_ready_i &&
-      !(dp_sched_abort_valid_i && (dp_sched_abort_chan_i == sched_seq_ctx_o.chan)) |=>
+      !(dp_sched_abort_valid_i && (dp_sched_abort_chan_i == sched_seq_ctx_o.chan)) &&
+      !(gs_sched_abort_valid_i && (gs_sched_abort_chan_i == sched_seq_ctx_o.chan)) |=>
       sched_seq_ctx_valid_o && (sched_seq_ctx_o == ctx_prev_q));
+
+  // The two abort sources pulse together only for different channels.
+  a_abort_sources_differ :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      dp_sched_abort_valid_i && gs_sched_abort_valid_i |->
+      (dp_sched_abort_chan_i != gs_sched_abort_chan_i));
+
+  // Flags come only with entries of a running command: an aborted command
+  // sets them only for the write units it completed, and those leave the
+  // queue before its marker retires it.
+  a_flags_while_running :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_flag_valid_i |-> (32'(wq_sched_flag_chan_i) < CHANNELS) &&
+      ((state_now[wq_sched_flag_chan_i] == CH_ACTIVE) ||
+       (state_now[wq_sched_flag_chan_i] == CH_ABORTING)));
+
+  // Every write adds at least one; only a scatter run adds more than one.
+  a_write_inc :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_write_valid_i && (32'(wq_sched_write_chan_i) < CHANNELS) |->
+      (wq_sched_write_inc_i != '0) &&
+      ((info_now[wq_sched_write_chan_i].exe == EXE_SCATTER) ||
+       (wq_sched_write_inc_i == StepW'(1))));
 
   // The sequencer reports only channels whose context it holds.
   a_report_in_seq :
@@ -424,7 +576,7 @@ module iv_scheduler_checker
     a_cand_is_head :
     assert property (@(posedge clk_i) disable iff (checks_off)
         verdict_hit[chan_idx] |-> fifo_sched_head_valid_i[chan_idx] &&
-        (sched_chk_cmd_o == head_now[chan_idx]) &&
+        (cand_cmd_q == head_now[chan_idx]) &&
         (sched_chk_ecc_err_o == fifo_sched_head_ecc_err_i[chan_idx]));
 
     // A start saves the decoded command and clears the progress.
@@ -476,10 +628,16 @@ module iv_scheduler_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
         status_now[chan_idx].state == state_now[chan_idx]);
 
-    // No sticky flag has a source while the gather/scatter unit is not built.
-    a_no_flags :
+    // Sticky flags collect the flags of the running command's entries until
+    // CLEAR_FLAGS; a newly set flag is a FLAG event in the next cycle, with
+    // the DONE of a retire in the same cycle.
+    a_flags_sticky :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        !GatherScatterBuilt |-> (status_now[chan_idx].flags == '0));
+        1'b1 |=> (status_now[chan_idx].flags == flags_expected_prev_q[chan_idx]));
+
+    a_flag_event :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        1'b1 |=> (sched_fe_flag_o[chan_idx] == flag_event_expected_prev_q[chan_idx]));
 
     a_done_error_exclusive :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -512,6 +670,28 @@ module iv_scheduler_checker
   cover property (@(posedge clk_i) disable iff (checks_off)
       dp_sched_abort_valid_i && (32'(dp_sched_abort_chan_i) < CHANNELS) &&
       (state_now[dp_sched_abort_chan_i] == CH_ACTIVE));
+
+  c_sched_abort_gs :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      gs_sched_abort_valid_i && (32'(gs_sched_abort_chan_i) < CHANNELS) &&
+      (state_now[gs_sched_abort_chan_i] == CH_ACTIVE));
+
+  c_sched_abort_both :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      dp_sched_abort_valid_i && gs_sched_abort_valid_i && (|(abort_hit & running)));
+
+  c_sched_flag_event :
+  cover property (@(posedge clk_i) disable iff (checks_off) |sched_fe_flag_o);
+
+  c_sched_flag_with_retire :
+  cover property (@(posedge clk_i) disable iff (checks_off) |(flag_hit & retire_hit));
+
+  c_sched_flag_with_clear :
+  cover property (@(posedge clk_i) disable iff (checks_off) |(flag_hit & fe_sched_clear_flags_i));
+
+  c_sched_write_inc_many :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      wq_sched_write_valid_i && (wq_sched_write_inc_i > StepW'(1)));
 
   c_sched_abort_retire :
   cover property (@(posedge clk_i) disable iff (checks_off)

@@ -158,7 +158,7 @@ def _inside(rng, window):
     return base <= rng[0] and rng[1] <= limit
 
 
-def is_illegal(cmd, gather_scatter_built=False):
+def is_illegal(cmd):
     fields = decode(cmd)
     if fields.opcode not in OP_NAMES:
         return True
@@ -166,13 +166,10 @@ def is_illegal(cmd, gather_scatter_built=False):
         return True
     if fields.sf and fields.opcode in (OP_AXPY, OP_GATHER, OP_SCATTER):
         return True
-    if fields.opcode in (OP_GATHER, OP_SCATTER) and not gather_scatter_built:
-        return True
     return False
 
 
-def check(cmd, chan, windows, active, nreg, ecc_err=False, gather_scatter_built=False,
-          reserved=None):
+def check(cmd, chan, windows, active, nreg, ecc_err=False, reserved=None):
     """Start check of one candidate: (verdict, err).
 
     windows: {'rd': (base, limit), 'wr': (base, limit)} of the candidate's
@@ -185,7 +182,7 @@ def check(cmd, chan, windows, active, nreg, ecc_err=False, gather_scatter_built=
     """
     if ecc_err:
         return "reject", ERR_CMD_ECC
-    if is_illegal(cmd, gather_scatter_built):
+    if is_illegal(cmd):
         return "reject", ERR_ILLEGAL
     fields = decode(cmd)
     rng = ranges(fields, nreg)
@@ -779,7 +776,7 @@ class Engine:
     """
 
     def __init__(self, channels=8, nreg=512, slice_steps=16, fifo_depth=4,
-                 scrub_interval=64, gather_scatter_built=False):
+                 scrub_interval=64):
         # The parameter table of the specification: anything else stops elaboration.
         if not (1 <= channels <= 8 and nreg in (256, 512, 1024) and 1 <= slice_steps <= 64
                 and fifo_depth in (2, 4, 8) and 16 <= scrub_interval <= 65535):
@@ -791,7 +788,6 @@ class Engine:
         self.slice_steps = slice_steps
         self.fifo_depth = fifo_depth
         self.scrub_interval = scrub_interval
-        self.gather_scatter_built = gather_scatter_built
         self.reset()
 
     # -- state -----------------------------------------------------------------
@@ -871,15 +867,14 @@ class Engine:
         """Start-check verdict of the channel's head command, ignoring hazards."""
         ch = self.chan[chan]
         cmd, ecc_err = ch.fifo[0]
-        return check(cmd, chan, self.windows(chan), {}, self.nreg, ecc_err,
-                     self.gather_scatter_built)
+        return check(cmd, chan, self.windows(chan), {}, self.nreg, ecc_err)
 
     def pending_ranges(self):
         """Every not-yet-retired command (chan, ranges, known_active)."""
         out = []
         for number, ch in enumerate(self.chan):
             for position, (cmd, ecc_err) in enumerate(ch.fifo):
-                if ecc_err or is_illegal(cmd, self.gather_scatter_built):
+                if ecc_err or is_illegal(cmd):
                     continue
                 known_active = position == 0 and ch.head_started
                 out.append((number, ranges(cmd, self.nreg), known_active))

@@ -61,11 +61,11 @@ def test_check_rule_order_and_edges():
     assert ivm.check(cmd(**add), 0, FULL, {}, NREG) == ("start", 0)
     assert ivm.check(cmd(**add), 0, FULL, {}, NREG, ecc_err=True) == ("reject", ivm.ERR_CMD_ECC)
     for bad in (dict(opcode=0), dict(opcode=8), dict(opcode=63), dict(rsvd_lo=1), dict(rsvd_hi=0x80),
-                dict(opcode=4, sf=1), dict(opcode=6), dict(opcode=7)):
+                dict(opcode=4, sf=1), dict(opcode=6, sf=1), dict(opcode=7, sf=1)):
         assert ivm.check(cmd(**{**add, **bad}), 0, FULL, {}, NREG) == ("reject", ivm.ERR_ILLEGAL), bad
-    # Gather legal once built.
+    # Gather legal in vector form.
     gat = cmd(opcode=6, vd_head=0, vs1_head=100, vs2_head=200, count=8, scalar=8)
-    assert ivm.check(gat, 0, FULL, {}, NREG, gather_scatter_built=True) == ("start", 0)
+    assert ivm.check(gat, 0, FULL, {}, NREG) == ("start", 0)
     # ILLEGAL before RANGE.
     assert ivm.check(cmd(opcode=9, vd_head=600, count=8), 0, FULL, {}, NREG) == ("reject", 1)
     # RANGE: tail NREG-1 fine, NREG not; head past the pool; huge count.
@@ -92,7 +92,7 @@ def test_check_rule_order_and_edges():
     assert ivm.check(cmd(opcode=5, vd_head=3, vs1_head=0, vs2_head=8, count=64), 0, FULL, {}, NREG) == ("start", 0)
     # Gather vd may not overlap its index vector.
     gat_ov = cmd(opcode=6, vd_head=0, vs1_head=100, vs2_head=0, count=8, scalar=8)
-    assert ivm.check(gat_ov, 0, FULL, {}, NREG, gather_scatter_built=True) == ("reject", 4)
+    assert ivm.check(gat_ov, 0, FULL, {}, NREG) == ("reject", 4)
 
 
 def test_check_hazards():
@@ -646,7 +646,7 @@ def push(eng, chan, word):
 
 def test_engine_gather_scatter_flags_irq_and_abort():
     page = ivm.chan_addr
-    eng = ivm.Engine(gather_scatter_built=True)
+    eng = ivm.Engine()
     source = list(range(1, 9))
     for reg, word in enumerate(words(source, 16)):
         eng.write(ivm.pool_addr(VS1 + reg), word)
@@ -679,16 +679,11 @@ def test_engine_gather_scatter_flags_irq_and_abort():
     assert (result.kind, result.err, result.written) == ("error", ivm.ERR_UNCORRECTABLE, 8)
     assert eng.read(page(2, ivm.ERR_DETAIL)) == ("ack", ivm.ERR_UNCORRECTABLE | 8 << 16)
     assert [addr for addr, _ in result.writes] == [50, 51]
-    # Not built: rejected as ILLEGAL.
-    plain = ivm.Engine()
-    push(plain, 0, gather)
-    assert plain.retired(0).err == ivm.ERR_ILLEGAL
 
 
 def test_engine_second_configuration():
     page = ivm.chan_addr
-    eng = ivm.Engine(channels=3, nreg=1024, slice_steps=5, fifo_depth=2, scrub_interval=16,
-                     gather_scatter_built=True)
+    eng = ivm.Engine(channels=3, nreg=1024, slice_steps=5, fifo_depth=2, scrub_interval=16)
     assert eng.read(ivm.global_addr(ivm.G_PARAMS)) == (
         "ack", 3 | 1024 << 8 | 64 << 24 | 5 << 32 | 2 << 40 | 16 << 48)
     assert eng.read(page(2, ivm.RD_WINDOW)) == ("ack", 1023 << 32)
@@ -709,13 +704,13 @@ def test_engine_second_configuration():
         eng.write(ivm.pool_addr(900 + reg), 0x0101_0101_0101_0101 * (reg + 1))
     eng.write(ivm.pool_addr(950), ivm.gs_index_words([63, 0, 8, 9])[0])
     top = gs_cmd(ivm.OP_GATHER, 0, 4, 64, vd=1023, vs1=900, vs2=950)
-    assert ivm.check(top, 0, eng.windows(0), {}, 1024, gather_scatter_built=True) == ("start", 0)
+    assert ivm.check(top, 0, eng.windows(0), {}, 1024) == ("start", 0)
     push(eng, 0, top)
     assert eng.retired(0).kind == "done"
     assert eng.pool[1023] == words([8, 1, 2, 2], 8)[0]
     assert eng.gs_cycle_bound(top) == ivm.gs_cycle_bound(top, eng.pool, 16)
     assert ivm.check(gs_cmd(ivm.OP_SCATTER, 0, 4, 9, vd=1023, vs1=900, vs2=950), 0,
-                     eng.windows(0), {}, 1024, gather_scatter_built=True) == ("reject", ivm.ERR_RANGE)
+                     eng.windows(0), {}, 1024) == ("reject", ivm.ERR_RANGE)
     for bad in (dict(channels=9), dict(nreg=768), dict(slice_steps=0), dict(fifo_depth=3),
                 dict(scrub_interval=15)):
         with pytest.raises(ValueError):

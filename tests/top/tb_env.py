@@ -1,6 +1,8 @@
 """Top-level environment: clock, reset, a pipelined Wishbone master that checks
 every response against the reference model, event monitors and backdoors."""
 
+import json
+import os
 import random
 from collections import Counter, deque
 
@@ -21,7 +23,27 @@ RESPONSE_LIMIT = 64       # no access may wait longer for its ACK or ERR
 # pool_grant_t, MSB first: valid, src[3], we, addr[13], wdata[72], tag[21]
 GRANT_TAG_W, GRANT_WDATA_W, GRANT_ADDR_W = 21, 72, 13
 GRANT_ADDR_LSB = GRANT_TAG_W + GRANT_WDATA_W
-SRC_SCRUB_BIT = 2         # src_e order: init, fix, scrub, write queue, bus, command
+SRC_SCRUB_BIT = 2         # src_e order: init, fix, scrub, write queue, bus, command, gather/scatter
+
+# The top's parameters: the specification's defaults, overridden by the JSON
+# object a pytest entry hands the simulation in this environment variable
+# (the same values it passes to the build).
+PARAMS_ENV = "IV_TOP_PARAMS"
+DEFAULT_PARAMS = {"CHANNELS": 8, "NREG": 512, "VLEN": 64, "SLICE": 16, "FIFO_DEPTH": 4,
+                  "SCRUB_INTERVAL": 64}
+
+
+def runner_params():
+    """Parameters the runner built the top with (defaults where not given)."""
+    params = dict(DEFAULT_PARAMS)
+    text = os.environ.get(PARAMS_ENV, "")
+    if text.strip():
+        given = json.loads(text)
+        unknown = set(given) - set(params)
+        if unknown:
+            raise AssertionError(f"{PARAMS_ENV}: unknown parameters {sorted(unknown)}")
+        params.update({name: int(value) for name, value in given.items()})
+    return params
 
 
 class Inconclusive(AssertionError):
@@ -60,14 +82,22 @@ class TopEnv:
     accepted, in order with the retirements seen in the same cycles.
     """
 
-    def __init__(self, dut, seed=1, channels=8, nreg=512, fifo_depth=4, drive_bus=True):
+    def __init__(self, dut, seed=1, channels=None, nreg=None, fifo_depth=None, drive_bus=True,
+                 slice_steps=None, scrub_interval=None):
+        """Parameters left None come from the runner's parameters (runner_params);
+        start() checks them against the PARAMS register."""
+        params = runner_params()
         self.dut = dut
         self.drive_bus = drive_bus
         self.rng = random.Random(seed)
-        self.channels = channels
-        self.nreg = nreg
-        self.fifo_depth = fifo_depth
-        self.model = ivm.Engine(channels=channels, nreg=nreg, fifo_depth=fifo_depth)
+        self.channels = params["CHANNELS"] if channels is None else channels
+        self.nreg = params["NREG"] if nreg is None else nreg
+        self.fifo_depth = params["FIFO_DEPTH"] if fifo_depth is None else fifo_depth
+        self.slice_steps = params["SLICE"] if slice_steps is None else slice_steps
+        self.scrub_interval = params["SCRUB_INTERVAL"] if scrub_interval is None else scrub_interval
+        channels = self.channels
+        self.model = ivm.Engine(channels=channels, nreg=self.nreg, slice_steps=self.slice_steps,
+                                fifo_depth=self.fifo_depth, scrub_interval=self.scrub_interval)
         self.cycle = 0
         self.errors = []
         self.in_reset = True
@@ -100,6 +130,15 @@ class TopEnv:
         self.wrap = dut.u_pool.u_sram
         cocotb.start_soon(self._cycle_loop())
         await self.guarded(self.reset(), 20 * self.nreg)
+        if self.drive_bus:
+            # The configuration the testbench assumes must be the design's.
+            params = await self.read(ivm.global_addr(ivm.G_PARAMS), check=False)
+            if params.kind != "ack" or params.data != self.model.params_word():
+                raise AssertionError(
+                    f"PARAMS {params.kind} 0x{params.data or 0:016x}, testbench configured for "
+                    f"0x{self.model.params_word():016x} (channels {self.channels}, NREG "
+                    f"{self.nreg}, SLICE {self.slice_steps}, FIFO_DEPTH {self.fifo_depth}, "
+                    f"SCRUB_INTERVAL {self.scrub_interval})")
 
     async def wait_init_done(self):
         """Without the bus: wait for zeroize through the init_done net."""
@@ -441,7 +480,27 @@ class TopEnv:
                 return
             await RisingEdge(self.dut.clk_i)
         self.raise_if_failed()
-        raise AssertionError(f"timed out after {max_cycles} cycles waiting for {what}")
+        raise AssertionError(f"timed out after {max_cycles} cycles waiting for {what}; "
+                             f"{self.describe_state()}")
+
+    def describe_state(self):
+        """The model's view of every channel, for a timeout message."""
+        parts = []
+        for number, ch in enumerate(self.model.chan):
+            if not ch.fifo and not ch.halted:
+                continue
+            queued = []
+            for cmd, ecc_err in ch.fifo:
+                fields = ivm.decode(cmd)
+                queued.append(f"{ivm.OP_NAMES.get(fields.opcode, fields.opcode)}"
+                              f"{16 if fields.ew16 else 8} vd {fields.vd_head} vs1 "
+                              f"{fields.vs1_head} vs2 {fields.vs2_head} n {fields.count} "
+                              f"s {fields.scalar} tag 0x{fields.tag:02x}"
+                              f"{' ecc' if ecc_err else ''}")
+            state = "halted" if ch.halted else ("active" if ch.head_started else "waiting")
+            parts.append(f"channel {number} {state}, last event at {self.last_event[number]}: "
+                         + "; ".join(queued))
+        return f"cycle {self.cycle}, " + (" | ".join(parts) if parts else "every channel idle")
 
     def settled(self):
         return (self.model.all_quiescent()

@@ -112,10 +112,13 @@ async def test_cocotbext_wishbone_master(dut):
 
 
 # ---------------------------------------------------------------------------
-# (a) The Zoozve 512-element dotproduct and axpy kernels on all eight channels
+# (a) The Zoozve 512-element dotproduct and axpy kernels on all channels
 # ---------------------------------------------------------------------------
-async def kernels(dut, ew16):
-    env = await new_env(dut)
+async def kernels(dut, ew16, env=None):
+    """Both kernels on every channel of the configuration the env was built for."""
+    if env is None:
+        env = await new_env(dut)
+    channels, nreg = env.channels, env.nreg
     bits = 16 if ew16 else 8
     dtype = np.int16 if ew16 else np.int8
     count = 512
@@ -127,10 +130,11 @@ async def kernels(dut, ew16):
     await load_vector(env, x_head, x_vec, bits)
     await load_vector(env, y_head, y_vec, bits)
     numpy_checked = []
+    first_retirement = len(env.retire_log)
 
-    # DOT on all eight channels at once: shared sources, one register each.
-    dot_dest = [2 * regs + chan for chan in range(8)]
-    for chan in range(8):
+    # DOT on every channel at once: shared sources, one register each.
+    dot_dest = [2 * regs + chan for chan in range(channels)]
+    for chan in range(channels):
         await env.set_windows(chan, (0, 2 * regs - 1), (dot_dest[chan], dot_dest[chan]))
     expected_dot = int(np.dot(x_vec.astype(np.int64), y_vec.astype(np.int64)))
 
@@ -141,41 +145,47 @@ async def kernels(dut, ew16):
         numpy_checked.append(("dot", chan))
 
     env.retire_hooks.append(dot_hook)
-    for chan in range(8):
+    for chan in range(channels):
         env.push_ops(chan, command(ivm.OP_DOT, vd=dot_dest[chan], vs1=x_head, vs2=y_head,
                                    count=count, ew16=ew16, tag=0x10 + chan))
     await env.guarded(env.check_everything(), 40_000)
     env.retire_hooks.clear()
 
-    # AXPY on all eight channels at once. A channel's destination is its own
-    # write window; the pool holds only (NREG - 2 x_vec regs) / regs destinations
-    # beside the two sources, so channels beyond that share a destination
-    # slot with an earlier one and wait on the hazard until it retires.
-    slots = (NREG - 2 * regs) // regs
-    dest = [2 * regs + (chan % slots) * regs for chan in range(8)]
+    # AXPY on every channel at once. A channel's destination is its own
+    # write window; the pool holds only (NREG - 2 source groups) / regs
+    # destinations beside the two sources, so channels beyond that share a
+    # destination slot with an earlier one and wait on the hazard until it
+    # retires.
+    slots = (nreg - 2 * regs) // regs
+    dest = [2 * regs + (chan % slots) * regs for chan in range(channels)]
     scalars = [-1, 3, 127 if not ew16 else 32767, -128 if not ew16 else -32768, 0, 1, -7, 55]
-    for chan in range(8):
+    for chan in range(channels):
         await env.set_windows(chan, (0, 2 * regs - 1), (dest[chan], dest[chan] + regs - 1))
 
     def axpy_hook(cycle, chan, result):
         got = backdoor_elements(env, dest[chan], count, bits)
         with np.errstate(over="ignore"):
-            ref = (dtype(scalars[chan]) * x_vec + y_vec).astype(dtype).astype(np.int64)
+            ref = (dtype(scalars[chan % 8]) * x_vec + y_vec).astype(dtype).astype(np.int64)
         if not np.array_equal(got, ref):
             env.fail(f"axpy channel {chan}: differs from NumPy at "
                      f"{int(np.flatnonzero(got != ref)[0])}")
         numpy_checked.append(("axpy", chan))
 
     env.retire_hooks.append(axpy_hook)
-    for chan in range(8):
+    for chan in range(channels):
         env.push_ops(chan, command(ivm.OP_AXPY, vd=dest[chan], vs1=x_head, vs2=y_head, count=count,
-                                   ew16=ew16, scalar=scalars[chan], tag=0x20 + chan))
+                                   ew16=ew16, scalar=scalars[chan % 8], tag=0x20 + chan))
     await env.guarded(env.check_everything(bus_pool=True), 80_000)
-    assert len(numpy_checked) == 16, numpy_checked
-    order = [chan for _, chan, _, _ in env.retire_log[8:]]
-    dut._log.info(f"int{bits}: dot and axpy on 8 channels match model and NumPy; axpy retire "
-                  f"order {order}")
+    env.retire_hooks.clear()
+    assert len(numpy_checked) == 2 * channels, numpy_checked
+    order = [chan for _, chan, _, _ in env.retire_log[first_retirement + channels:]]
+    dut._log.info(f"int{bits}: dot and axpy on {channels} channels match model and NumPy; axpy "
+                  f"retire order {order}")
+    # Leave the windows as reset made them, for whatever runs next.
+    for chan in range(channels):
+        await env.set_windows(chan, (0, nreg - 1), (0, nreg - 1))
     env.finish()
+    return env
 
 
 @cocotb.test()
@@ -191,25 +201,67 @@ async def test_kernels_int16(dut):
 # ---------------------------------------------------------------------------
 # (b) Random command streams with window traffic and single-bit upsets
 # ---------------------------------------------------------------------------
-SHARED = (0, 127)             # read-only sources for everyone
-PRIVATE_BASE, PRIVATE_SIZE = 128, 40
-SCRATCH = (448, 511)          # window traffic and occasional sources
+class Layout:
+    """Where the random streams keep their operands, scaled to the pool and
+    channel count. At the default parameters: shared read-only sources 0..127
+    (64..95 index words below 64, 96..127 index words mostly below 512),
+    private destinations of 40 registers a channel from 128, scratch 448..511
+    for window traffic and occasional sources."""
+
+    def __init__(self, nreg=NREG, channels=8):
+        self.nreg = nreg
+        self.channels = channels
+        quarter = nreg // 4
+        self.shared = (0, quarter - 1)
+        self.data = (0, quarter // 2 - 1)
+        self.index_small = (quarter // 2, quarter * 3 // 4 - 1)
+        self.index_wide = (quarter * 3 // 4, quarter - 1)
+        self.scratch = (nreg - nreg // 8, nreg - 1)
+        self.private_base = quarter
+        self.private_size = (self.scratch[0] - quarter) // channels
+        if self.private_size < 17:
+            raise AssertionError(f"layout: {self.private_size} private registers a channel")
+
+    def private(self, chan):
+        base = self.private_base + self.private_size * chan
+        return base, base + self.private_size - 1
+
+    def index_words(self, nprng):
+        """{reg: word} for both index regions."""
+        words = {}
+        for (lo, hi), limit in ((self.index_small, 64), (self.index_wide, 512)):
+            for reg in range(lo, hi + 1):
+                lanes = nprng.integers(0, limit, 4)
+                wide = nprng.random(4) < 0.03     # an occasional index far out of range
+                lanes = np.where(wide, nprng.integers(0, 1 << 16, 4), lanes)
+                words[reg] = ivm.pack_elements([int(v) for v in lanes], 16)[0]
+        return words
 
 
-def private(chan):
-    base = PRIVATE_BASE + PRIVATE_SIZE * chan
-    return base, base + PRIVATE_SIZE - 1
+DEFAULT_LAYOUT = Layout()
+SHARED = DEFAULT_LAYOUT.shared             # read-only sources for everyone
+PRIVATE_BASE, PRIVATE_SIZE = DEFAULT_LAYOUT.private_base, DEFAULT_LAYOUT.private_size
+SCRATCH = DEFAULT_LAYOUT.scratch           # window traffic and occasional sources
 
 
-def random_command(rng, chan, tag):
-    """A legal command; destinations in the channel's own region, sources
-    anywhere (another channel's region makes a real inter-channel hazard)."""
-    op = rng.choice([ivm.OP_ADD, ivm.OP_SUB, ivm.OP_MUL, ivm.OP_AXPY, ivm.OP_DOT])
+def private(chan, layout=DEFAULT_LAYOUT):
+    return layout.private(chan)
+
+
+def random_command(rng, chan, tag, layout=DEFAULT_LAYOUT):
+    """A legal command of any opcode; destinations in the channel's own region,
+    sources anywhere (another channel's region makes a real inter-channel
+    hazard)."""
+    ops = [ivm.OP_ADD, ivm.OP_SUB, ivm.OP_MUL, ivm.OP_AXPY, ivm.OP_DOT, ivm.OP_GATHER,
+           ivm.OP_SCATTER]
+    op = rng.choice(ops)
+    if op in (ivm.OP_GATHER, ivm.OP_SCATTER):
+        return random_gather_scatter(rng, chan, tag, layout, op)
     ew16 = rng.randrange(2)
     lanes = 4 if ew16 else 8
     sf = int(op in (ivm.OP_ADD, ivm.OP_SUB, ivm.OP_MUL, ivm.OP_DOT) and rng.random() < 0.3)
     scalar = rng.getrandbits(32)
-    lo, hi = private(chan)
+    lo, hi = layout.private(chan)
     if op == ivm.OP_DOT:
         nregs = rng.randint(1, 24)
         count = rng.randint((nregs - 1) * lanes + 1, nregs * lanes)
@@ -219,7 +271,7 @@ def random_command(rng, chan, tag):
             region = rng.choice(["shared", "shared", "own", "scratch", "other"])
             if region == "own":
                 return rng.randint(lo, hi - nregs + 1)
-            return _source_in(rng, region, chan, nregs)
+            return _source_in(rng, region, chan, nregs, layout)
         vs1, vs2 = source(), source()
         if rng.random() < 0.2:
             vs2 = vs1
@@ -238,7 +290,7 @@ def random_command(rng, chan, tag):
                 if room:
                     return rng.choice(room)
                 return vd
-            return _source_in(rng, region, chan, nregs)
+            return _source_in(rng, region, chan, nregs, layout)
         vs1, vs2 = source(), source()
         if rng.random() < 0.15:
             vs2 = vs1
@@ -248,14 +300,66 @@ def random_command(rng, chan, tag):
                    tag=tag)
 
 
-def _source_in(rng, region, chan, nregs):
+def random_gather_scatter(rng, chan, tag, layout, op):
+    """A gather or scatter: the data group in the channel's own region (gather
+    destination, scatter destination of s elements), the data source outside
+    it, the indices from one of the two index regions. The source or
+    destination length s is drawn so that in-range, out-of-range and
+    duplicate indices all occur; now and then s = 0, or s so large that the
+    group leaves the pool (RANGE)."""
+    ew16 = rng.randrange(2)
+    lanes = 4 if ew16 else 8
+    lo, hi = layout.private(chan)
+    count = rng.randint(1, 16 * lanes)
+    region = layout.index_small if rng.random() < 0.5 else layout.index_wide
+    index_regs = -(-count // 4)
+    vs2 = rng.randint(region[0], max(region[0], region[1] - index_regs + 1))
+    source_region = rng.choice(["data", "data", "scratch", "other"])
+    if source_region == "data":
+        src_lo, src_hi = layout.data
+    elif source_region == "scratch":
+        src_lo, src_hi = layout.scratch
+    else:
+        others = [c for c in range(layout.channels) if c != chan] or [chan]
+        src_lo, src_hi = layout.private(rng.choice(others))
+        if src_lo == lo:
+            src_lo, src_hi = layout.data
+    draw = rng.random()
+    if op == ivm.OP_GATHER:
+        vd = rng.randint(lo, hi - (-(-count // lanes)) + 1)
+        room = (src_hi - src_lo + 1) * lanes
+        if draw < 0.03:
+            length = 0
+        elif draw < 0.05:
+            length = rng.choice([0xFFFF_FFFF, (layout.nreg + 1) * lanes])
+        elif draw < 0.5:
+            length = rng.randint(1, min(64, room))
+        else:
+            length = rng.randint(1, min(512, room))
+        length_regs = -(-length // lanes) if length <= room else 1
+        vs1 = rng.randint(src_lo, src_hi - length_regs + 1)
+    else:
+        source_regs = -(-count // lanes)
+        vs1 = rng.randint(src_lo, src_hi - source_regs + 1)
+        dest_regs = rng.randint(1, 16)
+        if draw < 0.03:
+            length = 0
+        elif draw < 0.05:
+            length = 0xFFFF_FFFF
+        else:
+            length = rng.randint((dest_regs - 1) * lanes + 1, dest_regs * lanes)
+        vd = rng.randint(lo, hi - dest_regs + 1)
+    return command(op, vd=vd, vs1=vs1, vs2=vs2, count=count, ew16=ew16, scalar=length, tag=tag)
+
+
+def _source_in(rng, region, chan, nregs, layout=DEFAULT_LAYOUT):
     if region == "scratch":
-        return rng.randint(SCRATCH[0], SCRATCH[1] - nregs + 1)
+        return rng.randint(layout.scratch[0], layout.scratch[1] - nregs + 1)
     if region == "other":
-        other = rng.choice([c for c in range(8) if c != chan])
-        lo, hi = private(other)
+        others = [c for c in range(layout.channels) if c != chan] or [chan]
+        lo, hi = layout.private(rng.choice(others))
         return rng.randint(lo, hi - nregs + 1)
-    return rng.randint(SHARED[0], SHARED[1] - nregs + 1)
+    return rng.randint(layout.shared[0], layout.shared[1] - nregs + 1)
 
 
 def free_register(env, rng, regions):
@@ -274,13 +378,39 @@ def free_register(env, rng, regions):
     return None
 
 
-async def random_stream(dut, seed, commands_per_channel, upset_period):
-    env = await new_env(dut, seed)
+def scatter_detail(env, fields, addr, got):
+    """For a scatter result that differs: the elements that hit the register
+    (element: lane <- source value), from the sources, which the command
+    does not write."""
+    if fields.opcode != ivm.OP_SCATTER:
+        return ""
+    pool, lanes, bits = env.model.pool, fields.lanes, fields.ew
+    hits = []
+    for element in range(fields.count):
+        index = ivm.get_element(pool, fields.vs2_head, element, ivm.INDEX_BITS)
+        if index < fields.scalar and fields.vd_head + index // lanes == addr:
+            value = ivm.get_element(pool, fields.vs1_head, element, bits)
+            hits.append(f"{element}: lane {index % lanes} <- 0x{value:x}")
+    design = [f"0x{v:x}" for v in ivm.unpack_elements([got], bits, signed=False)]
+    return f" (elements hitting it: {', '.join(hits)}; design lanes {design})"
+
+
+async def random_stream(dut, seed, commands_per_channel, upset_period, env=None):
+    """Random commands on every channel (gather and scatter among them),
+    window traffic and single-bit upsets; every result and register against
+    the model."""
+    if env is None:
+        env = await new_env(dut, seed)
+    nreg, channels = env.nreg, env.channels
+    layout = Layout(nreg, channels)
     rng = env.rng
     nprng = np.random.default_rng(seed)
-    await env.load_pool({reg: int(word) for reg, word in enumerate(
-        nprng.integers(0, 1 << 63, NREG, dtype=np.uint64) * 2 + nprng.integers(0, 2, NREG))})
+    initial = {reg: int(word) for reg, word in enumerate(
+        nprng.integers(0, 1 << 63, nreg, dtype=np.uint64) * 2 + nprng.integers(0, 2, nreg))}
+    initial.update(layout.index_words(nprng))
+    await env.load_pool(initial)
     state = {"running": True, "flips": 0, "window_ops": 0, "resumes": 0, "housekeeping": 0}
+    rd_base_max, rd_limit_min = nreg // 8, nreg * 25 // 32
 
     async def channel_driver(chan):
         tag = 0
@@ -303,24 +433,29 @@ async def random_stream(dut, seed, commands_per_channel, upset_period):
                 settled = True
             if not ch.fifo and not ch.halted and settled and rng.random() < 0.5:
                 # Software housekeeping on an idle channel: clear or re-enable
-                # interrupts, narrow or widen the windows (a command outside
-                # them is then rejected).
+                # interrupts, clear the sticky flags, narrow or widen the
+                # windows (a command outside them is then rejected).
                 await env.write(ivm.chan_addr(chan, ivm.IRQ_STATUS), rng.randrange(8))
                 await env.write(ivm.chan_addr(chan, ivm.IRQ_ENABLE), rng.randrange(8))
+                if rng.random() < 0.3:
+                    await env.write(ivm.chan_addr(chan, ivm.CONTROL), ivm.CONTROL_CLEAR_FLAGS)
                 if rng.random() < 0.5:
-                    lo, hi = private(chan)
-                    await env.set_windows(chan, (rng.randint(0, 64), rng.randint(400, NREG - 1)),
+                    lo, hi = layout.private(chan)
+                    await env.set_windows(chan, (rng.randint(0, rd_base_max),
+                                                 rng.randint(rd_limit_min, nreg - 1)),
                                           (lo + rng.randint(0, 4), hi - rng.randint(0, 4)))
                 else:
-                    await env.set_windows(chan, (0, NREG - 1), (0, NREG - 1))
+                    await env.set_windows(chan, (0, nreg - 1), (0, nreg - 1))
                 state["housekeeping"] += 1
             tag = (tag + 1) & 0xFF
             if rng.random() < 0.04:
                 # An occasional bad command: rejected, the channel halts.
-                cmd = command(ivm.OP_ADD, vd=private(chan)[0], vs1=0, vs2=0, count=8, tag=tag,
-                              rsvd_lo=1)
+                cmd = command(ivm.OP_ADD, vd=layout.private(chan)[0], vs1=0, vs2=0, count=8,
+                              tag=tag, rsvd_lo=1)
             else:
-                cmd = random_command(rng, chan, tag)
+                cmd = random_command(rng, chan, tag, layout)
+            if ivm.decode(cmd).opcode in (ivm.OP_GATHER, ivm.OP_SCATTER):
+                env.stats["gather/scatter pushed"] += 1
             await env.push(chan, cmd)
             await env.cycles(rng.randint(0, 60))
         # Leave the channel runnable at the end.
@@ -337,17 +472,18 @@ async def random_stream(dut, seed, commands_per_channel, upset_period):
                 continue
             choice = rng.random()
             if choice < 0.4:
-                reg = free_register(env, rng, [SCRATCH, SCRATCH, SHARED] +
-                                    [private(c) for c in range(8)])
+                # Index regions stay as loaded, so that indices stay mostly in range.
+                reg = free_register(env, rng, [layout.scratch, layout.scratch, layout.data] +
+                                    [layout.private(c) for c in range(channels)])
                 if reg is not None:
                     env.submit(True, ivm.pool_addr(reg), rng.getrandbits(64))
                     state["window_ops"] += 1
             elif choice < 0.8:
-                env.submit(False, ivm.pool_addr(rng.randrange(NREG)))
+                env.submit(False, ivm.pool_addr(rng.randrange(nreg)))
                 state["window_ops"] += 1
             else:
                 # Status of a random channel: scoreboarded when it is settled.
-                chan = rng.randrange(8)
+                chan = rng.randrange(channels)
                 for offset in (ivm.STATUS, ivm.ERR_DETAIL, ivm.IRQ_STATUS, ivm.RETIRED):
                     env.submit(False, ivm.chan_addr(chan, offset))
 
@@ -357,9 +493,25 @@ async def random_stream(dut, seed, commands_per_channel, upset_period):
             if env.flip_single() is not None:
                 state["flips"] += 1
 
+    def result_hook(cycle, chan, result):
+        # Every word a command wrote, in the pool at its retirement (nothing
+        # else can write it in that cycle), so a wrong result names its command.
+        # A scatter may write a word more than once: the last write counts.
+        for addr, word in dict(result.writes).items():
+            got = env.backdoor_word(addr)[0]
+            if got != word:
+                fields = ivm.decode(result.cmd)
+                env.fail(f"channel {chan} {ivm.OP_NAMES.get(fields.opcode)} tag "
+                         f"0x{result.tag:02x} ({fields}): register {addr} holds 0x{got:016x}, "
+                         f"model 0x{word:016x}{scatter_detail(env, fields, addr, got)}; "
+                         f"{env.describe_state()}")
+                break
+        env.stats["results checked at retirement"] += 1
+
     async def body():
+        env.retire_hooks.append(result_hook)
         side = [cocotb.start_soon(window_traffic()), cocotb.start_soon(upsets())]
-        drivers = [cocotb.start_soon(channel_driver(chan)) for chan in range(8)]
+        drivers = [cocotb.start_soon(channel_driver(chan)) for chan in range(channels)]
         for task in drivers:
             await task
         state["running"] = False
@@ -374,16 +526,22 @@ async def random_stream(dut, seed, commands_per_channel, upset_period):
     fault = await env.read(ivm.global_addr(ivm.G_FAULT_IRQ_STATUS), check=False)
     tmr = await env.read(ivm.global_addr(ivm.G_TMR_MISMATCH), check=False)
     assert uncorr.data == 0, f"ECC_UNCORR {uncorr.data} with single upsets only"
-    assert fault.data & 0x3 == 0, f"FAULT_IRQ_STATUS 0x{fault.data:x_vec}: UNCORR or TMR set"
+    assert fault.data & 0x3 == 0, f"FAULT_IRQ_STATUS 0x{fault.data:x}: UNCORR or TMR set"
     assert tmr.data == 0, f"TMR_MISMATCH {tmr.data} without TMR upsets"
     if state["flips"]:
         assert corr.data & 0xFFFF_FFFF > 0, "upsets flipped, yet no corrected read counted"
     retired = sum(ch.retired for ch in env.model.chan)
-    dut._log.info(f"seed {seed}: {retired} commands retired, {state['flips']} upsets, "
+    kinds = {}
+    for result in env.model.retirements:
+        name = ivm.OP_NAMES.get(ivm.decode(result.cmd).opcode, "illegal")
+        kinds[name] = kinds.get(name, 0) + 1
+    assert kinds.get("GATHER", 0) and kinds.get("SCATTER", 0), f"no gather or scatter: {kinds}"
+    dut._log.info(f"seed {seed}: {retired} commands retired ({kinds}), {state['flips']} upsets, "
                   f"{state['window_ops']} window accesses, {state['resumes']} RESUME/FLUSH, "
                   f"{state['housekeeping']} idle-channel reconfigurations, "
                   f"ECC_CORR {corr.data & 0xFFFF_FFFF}, {env.cycle} cycles")
     env.finish()
+    return env
 
 
 @cocotb.test()
@@ -433,12 +591,10 @@ async def test_rejections(dut):
             (command(ivm.OP_ADD, rsvd_lo=0x100, **base), ivm.ERR_ILLEGAL, "reserved 55:47"),
             (command(ivm.OP_ADD, rsvd_hi=1, **base), ivm.ERR_ILLEGAL, "reserved 95:88"),
             (command(ivm.OP_AXPY, sf=1, **base), ivm.ERR_ILLEGAL, "sf on AXPY"),
-            (command(ivm.OP_GATHER, vd=40, vs1=10, vs2=20, count=8, scalar=8), ivm.ERR_ILLEGAL,
-             "GATHER (unit not built)"),
-            (command(ivm.OP_SCATTER, vd=40, vs1=10, vs2=20, count=8, scalar=8), ivm.ERR_ILLEGAL,
-             "SCATTER (unit not built)"),
             (command(ivm.OP_GATHER, vd=40, vs1=10, vs2=20, count=8, scalar=8, sf=1), ivm.ERR_ILLEGAL,
              "GATHER scalar form"),
+            (command(ivm.OP_SCATTER, vd=40, vs1=10, vs2=20, count=8, scalar=8, sf=1),
+             ivm.ERR_ILLEGAL, "SCATTER scalar form"),
             (command(ivm.OP_ADD, vd=505, vs1=10, vs2=20, count=64), ivm.ERR_RANGE, "tail = NREG"),
             (command(ivm.OP_ADD, vd=512, vs1=10, vs2=20, count=1), ivm.ERR_RANGE, "head = NREG"),
             (command(ivm.OP_ADD, vd=40, vs1=0x1FFF, vs2=20, count=1), ivm.ERR_RANGE, "head 8191"),
@@ -449,6 +605,20 @@ async def test_rejections(dut):
             (command(ivm.OP_ADD, vd=41, vs1=40, vs2=20, count=16), ivm.ERR_OVERLAP, "vd = vs1 + 1"),
             (command(ivm.OP_SUB, ew16=1, vd=40, vs1=10, vs2=39, count=8), ivm.ERR_OVERLAP,
              "vs2 tail = vd head"),
+        ]
+        # Gather/scatter ranges: vs1 (gather) or vd (scatter) spans s
+        # elements, vs2 count 16-bit indices; vd must overlap neither.
+        cases += [
+            (command(ivm.OP_GATHER, vd=40, vs1=10, vs2=500, count=64, scalar=8), ivm.ERR_RANGE,
+             "GATHER indices past the pool"),
+            (command(ivm.OP_GATHER, vd=40, vs1=500, vs2=20, count=8, scalar=8 * 13),
+             ivm.ERR_RANGE, "GATHER source length past the pool"),
+            (command(ivm.OP_SCATTER, vd=500, vs1=10, vs2=20, count=8, scalar=8 * 13),
+             ivm.ERR_RANGE, "SCATTER destination length past the pool"),
+            (command(ivm.OP_GATHER, vd=40, vs1=10, vs2=39, count=8, scalar=8), ivm.ERR_OVERLAP,
+             "GATHER vd overlaps the indices"),
+            (command(ivm.OP_SCATTER, ew16=1, vd=40, vs1=42, vs2=20, count=4, scalar=4 * 3),
+             ivm.ERR_OVERLAP, "SCATTER vd (s elements) overlaps vs1"),
         ]
         for number, (cmd, err, what) in enumerate(cases):
             await reject_case(env, number % 8, cmd, err, what)
@@ -491,10 +661,11 @@ async def test_rejections(dut):
         assert all(r.tag < 0x60 or r.tag > 0x63 for r in env.model.retirements)
         # CMD_ECC: a FIFO entry with an uncorrectable payload is rejected. The
         # entry is queued behind a rejected command, then two bits of its
-        # stored low half are flipped in every slot (which slot holds it is
-        # the pointers' business); the storage name is the FIFO's declaration.
-        # The bits are in vd_head and vs1_head, not in the tag, which the
-        # rejection reports as it reads.
+        # stored low half are flipped in every array slot and in the head
+        # register (which of them holds it is the pointers' business: the
+        # entry may be the head); the storage names are the FIFO's
+        # declarations. The bits are in vd_head and vs1_head, not in the tag,
+        # which the rejection reports as it reads.
         env.push_ops(6, command(ivm.OP_ADD, vd=600, count=8, tag=0x65))
         await env.wait_until(lambda: env.model.chan[6].halted, 2_000, "halt")
         env.push_ops(6, command(ivm.OP_ADD, vd=306, vs1=10, vs2=20, count=8, tag=0x66))
@@ -503,6 +674,8 @@ async def test_rejections(dut):
         for slot in range(env.fifo_depth):
             stored = fifo.payload_lo_q[slot].value.to_unsigned()
             fifo.payload_lo_q[slot].value = Immediate(stored ^ (1 << 9) ^ (1 << 30))
+        stored = fifo.head_lo_q.value.to_unsigned()
+        fifo.head_lo_q.value = Immediate(stored ^ (1 << 9) ^ (1 << 30))
         env.model.fifo_ecc_error(6, 0)
         await env.write(ivm.chan_addr(6, ivm.IRQ_STATUS), 0x7)
         await env.write(ivm.chan_addr(6, ivm.CONTROL), ivm.CONTROL_RESUME)
@@ -610,7 +783,7 @@ async def test_bus_errors(dut):
         fault = await env.read(ivm.global_addr(ivm.G_FAULT_IRQ_STATUS), check=False)
         assert uncorr.data >= 1, "uncorrectable window read not counted"
         assert fault.data & 1 and int(dut.irq_fault_o.value), "fault IRQ not raised"
-        assert last.data >> 31 & 1 and last.data >> 28 & 1, f"ECC_LAST 0x{last.data:x_vec}"
+        assert last.data >> 31 & 1 and last.data >> 28 & 1, f"ECC_LAST 0x{last.data:x}"
         await env.write(ivm.pool_addr(450), 0x4500)      # rewriting repairs it
         await env.read(ivm.pool_addr(450))
         # CYC dropped with a window read pending: no response, bus still works.
@@ -983,13 +1156,13 @@ async def test_reset_with_eight_commands_in_flight(dut):
 # ---------------------------------------------------------------------------
 # (e) Targets
 # ---------------------------------------------------------------------------
-async def measure(env, chan, cmd):
+async def measure(env, chan, cmd, max_cycles=5_000):
     """Cycles from the CMD_HI ACK to the DONE IRQ of one command."""
     await env.write(ivm.chan_addr(chan, ivm.IRQ_STATUS), 0x7)
     await env.cycles(2)
     env.irq_rise[chan] = None
     push = await env.push(chan, cmd)
-    await env.wait_until(lambda: env.irq_rise[chan] is not None, 5_000, "DONE IRQ")
+    await env.wait_until(lambda: env.irq_rise[chan] is not None, max_cycles, "DONE IRQ")
     await env.wait_quiescent()
     assert env.model.retirements[-1].kind == "done"
     return env.irq_rise[chan] - push.resp_cycle

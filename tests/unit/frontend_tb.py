@@ -48,16 +48,18 @@ CHAN_NAME = {CMD_LO: "CMD_LO", CMD_HI: "CMD_HI", STATUS: "STATUS", ERR_DETAIL: "
              RD_WINDOW: "RD_WINDOW", WR_WINDOW: "WR_WINDOW", LOCK: "LOCK", RETIRED: "RETIRED"}
 
 G_ID, G_PARAMS, G_SCRUB_CTRL, G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST, \
-    G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_FAULT_ENABLE, G_INIT_STATUS = range(0, 0x68, 8)
+    G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_FAULT_ENABLE, G_INIT_STATUS, \
+    G_FIFO_CORR = range(0, 0x70, 8)
 GLOBAL_TYPE = {G_ID: "RO", G_PARAMS: "RO", G_SCRUB_CTRL: "RW", G_SCRUB_STATUS: "RO",
                G_SCRUB_ERR: "RO", G_ECC_CORR: "RO", G_ECC_UNCORR: "RO", G_ECC_LAST: "RO",
                G_FIX_STATUS: "RO", G_TMR_MISMATCH: "RO", G_FAULT_STATUS: "W1C",
-               G_FAULT_ENABLE: "RW", G_INIT_STATUS: "RO"}
+               G_FAULT_ENABLE: "RW", G_INIT_STATUS: "RO", G_FIFO_CORR: "RO"}
 GLOBAL_NAME = {G_ID: "ID", G_PARAMS: "PARAMS", G_SCRUB_CTRL: "SCRUB_CTRL",
                G_SCRUB_STATUS: "SCRUB_STATUS", G_SCRUB_ERR: "SCRUB_ERR", G_ECC_CORR: "ECC_CORR",
                G_ECC_UNCORR: "ECC_UNCORR", G_ECC_LAST: "ECC_LAST", G_FIX_STATUS: "FIX_STATUS",
                G_TMR_MISMATCH: "TMR_MISMATCH", G_FAULT_STATUS: "FAULT_IRQ_STATUS",
-               G_FAULT_ENABLE: "FAULT_IRQ_ENABLE", G_INIT_STATUS: "INIT_STATUS"}
+               G_FAULT_ENABLE: "FAULT_IRQ_ENABLE", G_INIT_STATUS: "INIT_STATUS",
+               G_FIFO_CORR: "FIFO_CORR"}
 ID_VALUE = (0x0001_0000 << 32) | 0x4956_4543
 
 IRQ_DONE, IRQ_ERROR, IRQ_FLAG = 1, 2, 4
@@ -68,10 +70,10 @@ CTRL_RESUME, CTRL_FLUSH, CTRL_CLEAR_FLAGS = 1, 2, 4
 # writes alone: a read next to a change may see the value one cycle old.
 CHAN_EVENT_REGS = (STATUS, ERR_DETAIL, IRQ_STATUS, RETIRED)
 GLOBAL_EVENT_REGS = (G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST,
-                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_INIT_STATUS)
+                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_INIT_STATUS, G_FIFO_CORR)
 
-# Pool port requesters (iv_pkg src_e) and the ECC_LAST source codes.
-SRC_INIT, SRC_FIX, SRC_SCRUB, SRC_WQ, SRC_BUS, SRC_CMD = range(6)
+# Pool port requesters and the ECC_LAST source codes (specification: Global page).
+SRC_INIT, SRC_FIX, SRC_SCRUB, SRC_WQ, SRC_BUS, SRC_CMD, SRC_GS = range(7)
 
 # Packed layouts of iv_pkg, MSB first in declaration order.
 STATUS_LAYOUT = [("state", 3), ("err_code", 4), ("err_tag", 8), ("err_written", 13), ("tag", 8),
@@ -165,6 +167,7 @@ class RegMap:
         self.fix_writeback = 0
         self.fix_drop = 0
         self.tmr_mismatch = 0
+        self.fifo_corr = 0
         self.fault_status = 0
         self.fault_enable = FAULT_UNCORR
 
@@ -234,6 +237,7 @@ class RegMap:
         regs[("g", G_FAULT_STATUS)] = self.fault_status
         regs[("g", G_FAULT_ENABLE)] = self.fault_enable
         regs[("g", G_INIT_STATUS)] = inputs["init_done"]
+        regs[("g", G_FIFO_CORR)] = self.fifo_corr
         irq = 0
         for chan in range(self.cfg.channels):
             if self.irq_status[chan] & self.irq_enable[chan]:
@@ -326,6 +330,10 @@ class RegMap:
         self.tmr_mismatch = sat_inc(self.tmr_mismatch)
         self.fault_status |= FAULT_TMR
 
+    def fifo_corrected(self, reports):
+        """`reports` FIFOs each reported one corrected entry this cycle."""
+        self.fifo_corr = min(self.fifo_corr + reports, COUNTER_MAX)
+
 
 # ---------------------------------------------------------------------------
 # Bench: bus master, neighbours, per-cycle scoreboard
@@ -397,6 +405,11 @@ class Bench:
         # +seed_offset=N reruns every test on other seeds; the suite uses 0.
         self.rng = random.Random(seed + 1000 * int(cocotb.plusargs.get("seed_offset", 0)))
         self.drive_bus = drive_bus
+        # The FIFOs' correction reports: a port of the test wrapper, or, with a
+        # wrapper that does not pass it through, the front end's own input,
+        # which nothing else drives.
+        self.corrected_port = ("fifo_fe_corrected_i" if hasattr(dut, "fifo_fe_corrected_i")
+                               else "u_dut.fifo_fe_corrected_i")
         self.model = RegMap(self.cfg)
         self.cycle = 0
         self.errors = []
@@ -446,6 +459,8 @@ class Bench:
         self.cur_fix = [0, 0]
         self.tmr_cycles = 0
         self.cur_tmr = 0
+        self.next_corr = []
+        self.cur_corr = 0
         self.bus_rsp = {}
         self.injects = deque()
         self.cur_rsp = {"valid": 0}
@@ -477,7 +492,10 @@ class Bench:
 
     def _set(self, name, value):
         if self.cache.get(name) != value:
-            getattr(self.dut, name).value = value
+            handle = self.dut
+            for part in name.split("."):
+                handle = getattr(handle, part)
+            handle.value = value
             self.cache[name] = value
 
     # -- start, reset ---------------------------------------------------------------
@@ -658,6 +676,10 @@ class Bench:
     def tmr_burst(self, cycles):
         self.tmr_cycles = cycles
 
+    def fifo_reports(self, vectors):
+        """Drive fifo_fe_corrected_i with these vectors, one per cycle from the next."""
+        self.next_corr.extend(vectors)
+
     def pop(self, chan):
         self.pops.append(chan)
 
@@ -685,6 +707,7 @@ class Bench:
         self._set("fix_fe_writeback_i", 0)
         self._set("fix_fe_drop_i", 0)
         self._set("tmr_fe_mismatch_i", 0)
+        self._set(self.corrected_port, 0)
         self._set("init_done_i", 0)
         self._set("pool_fe_rsp_i", 0)
         self._set("tb_range_valid_i", 0)
@@ -841,6 +864,8 @@ class Bench:
         if self.tmr_cycles:
             self.tmr_cycles -= 1
         self._set("tmr_fe_mismatch_i", self.cur_tmr)
+        self.cur_corr = self.next_corr.pop(0) if self.next_corr else 0
+        self._set(self.corrected_port, self.cur_corr)
         self._set("init_done_i", self.init_done)
 
     def _sample(self):
@@ -916,6 +941,7 @@ class Bench:
         self.model.fix_event(*self.cur_fix)
         if self.cur_tmr:
             self.model.tmr_event()
+        self.model.fifo_corrected(bin(self.cur_corr).count("1"))
         # 10. Neighbour updates, visible next cycle.
         if sig["fe_fifo_push_o"]:
             for chan in range(self.cfg.channels):
@@ -1061,8 +1087,16 @@ class Bench:
                 self.fail("pool port request with no pool window access waiting")
         if sig["arb_fe_grant_o"]:
             if win is None or win.accept >= now:
-                self.fail("pool port granted to the front end with no window access waiting")
-                return
+                # The request is a flop, so it may be granted in the cycle CYC
+                # drops; the grant is final (specification: Wishbone timing):
+                # the access completes and its response is dropped.
+                at_drop = [w for w in self.wins
+                           if w.dropped == now and w.granted is None and w.accept < now]
+                if not at_drop:
+                    self.fail("pool port granted to the front end with no window access waiting")
+                    return
+                win = at_drop[0]
+                self.count("window_granted_as_cyc_drops")
             if win.block is not None and win.block < now:
                 self.fail(f"{win.req}: window write reached the port after the cycle its "
                           f"range check hit (hit {win.block}, grant {now})")
@@ -1285,7 +1319,7 @@ async def test_reset_values(dut):
         assert values[global_addr(G_FAULT_ENABLE)] == FAULT_UNCORR
         assert values[global_addr(G_INIT_STATUS)] == 1
         for offset in (G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST, G_FIX_STATUS, G_TMR_MISMATCH,
-                       G_FAULT_STATUS):
+                       G_FAULT_STATUS, G_FIFO_CORR):
             assert values[global_addr(offset)] == 0, GLOBAL_NAME[offset]
         assert int(dut.wb_stall_o.value) == 0
 
@@ -1513,7 +1547,7 @@ async def test_command_push(dut):
 async def test_err_decode(dut):
     """Every ERR case of the address map, with no side effect: partial SEL,
     misaligned, unmapped channel offsets, channels past CHANNELS, global
-    offsets past INIT_STATUS, pool registers past NREG, read-only writes."""
+    offsets past FIFO_CORR, pool registers past NREG, read-only writes."""
     bench = await started(dut, 15)
     cfg, rng = bench.cfg, bench.rng
 
@@ -2135,6 +2169,8 @@ async def test_random_traffic(dut):
     cfg, rng = bench.cfg, bench.rng
     bench.port_free = lambda cycle: rng.random() < 0.6
     running = {"on": True}
+    # FIFO correction reports draw from their own generator.
+    report_rng = random.Random(2200)
 
     async def background():
         while running["on"]:
@@ -2165,6 +2201,8 @@ async def test_random_traffic(dut):
             elif roll < 0.175:
                 bench.scrub["addr"] = rng.getrandbits(13)
                 bench.scrub["sweeps"] = rng.getrandbits(32)
+            if report_rng.random() < 0.03:
+                bench.fifo_reports([report_rng.getrandbits(cfg.channels)])
 
     async def body():
         cocotb.start_soon(background())
@@ -2260,5 +2298,256 @@ async def test_cocotbext_wishbone_master(dut):
         await bench.cycles(3)
         assert bench.stats.get("reg_ack", 0) == 4 and bench.stats.get("decode_err", 0) == 1
         assert bench.stats.get("window_ack", 0) == 2
+
+    await bench.guarded(body(), 5000)
+
+
+@cocotb.test()
+async def test_fifo_corr(dut):
+    """FIFO_CORR (global page 0x68): reset 0, one count per report of each
+    FIFO, several FIFOs reporting in one cycle, reads next to reports, writes
+    refused with ERR (read-only) and no effect."""
+    bench = await started(dut, 25)
+    cfg, rng = bench.cfg, bench.rng
+    every = (1 << cfg.channels) - 1
+
+    async def body():
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.kind == "ack" and req.rdata == 0, f"FIFO_CORR at reset: {req.rdata}"
+        # One report on each channel in turn, read back after each.
+        for chan in range(cfg.channels):
+            bench.fifo_reports([1 << chan])
+            await bench.cycles(3)
+            req = await bench.read(global_addr(G_FIFO_CORR))
+            assert req.rdata == chan + 1, f"FIFO_CORR {req.rdata} after {chan + 1} reports"
+        # Every FIFO at once, then a burst of random vectors on consecutive cycles.
+        bench.fifo_reports([every, every, 0, every])
+        await bench.cycles(6)
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == cfg.channels * 4, f"FIFO_CORR {req.rdata}"
+        for _ in range(60):
+            bench.fifo_reports([rng.getrandbits(cfg.channels) for _ in range(rng.randint(1, 6))])
+            # Reads back to back with the reports: the scoreboard accepts the
+            # count of the cycle or the one before, as for every counter.
+            for _ in range(rng.randint(0, 3)):
+                bench.submit(False, global_addr(G_FIFO_CORR), gap=rng.choice((0, 0, 1)))
+            await bench.cycles(rng.randint(1, 8))
+        await bench.drain()
+        await bench.cycles(3)
+        count = bench.model.fifo_corr
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == count and count > cfg.channels * 4
+        # Read-only: a write gets ERR and changes nothing; other counters stay.
+        for value in (0, WORD_MASK, rng.getrandbits(64)):
+            req = await bench.write(global_addr(G_FIFO_CORR), value)
+            assert req.kind == "err", "a write to FIFO_CORR must get ERR"
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == count
+        for offset in (G_ECC_CORR, G_ECC_UNCORR, G_FIX_STATUS, G_TMR_MISMATCH):
+            req = await bench.read(global_addr(offset))
+            assert req.rdata == 0, f"{GLOBAL_NAME[offset]} moved with FIFO reports"
+        # The next address past FIFO_CORR is unmapped.
+        req = await bench.read(global_addr(G_FIFO_CORR + 8))
+        assert req.kind == "err"
+        await bench.dump_and_check()
+
+    await bench.guarded(body(), 20000)
+
+
+@cocotb.test()
+async def test_ecc_last_sources(dut):
+    """ECC counters and ECC_LAST take a pool response of any source: the
+    specification's codes 0 init, 1 fix, 2 scrub, 3 write queue, 5 command and
+    6 gather/scatter here (4, the bus, comes from window reads elsewhere),
+    corrected and uncorrectable, every address and syndrome field bit."""
+    bench = await started(dut, 26)
+    cfg, rng = bench.cfg, bench.rng
+    codes = {"init": SRC_INIT, "fix": SRC_FIX, "scrub": SRC_SCRUB, "write queue": SRC_WQ,
+             "command": SRC_CMD, "gather/scatter": SRC_GS}
+    assert list(codes.values()) == [0, 1, 2, 3, 5, 6]
+
+    async def body():
+        corr = uncorr = 0
+        for name, code in codes.items():
+            for uncorrectable in (0, 1):
+                addr = rng.getrandbits(13)
+                syndrome = (double_error_syndrome(rng) if uncorrectable
+                            else single_error_syndrome(rng))
+                bench.inject_response(code, addr, corrected=1 - uncorrectable,
+                                      uncorrectable=uncorrectable, syndrome=syndrome,
+                                      data=rng.getrandbits(64))
+                await bench.cycles(3)
+                corr += 1 - uncorrectable
+                uncorr += uncorrectable
+                req = await bench.read(global_addr(G_ECC_LAST))
+                expect = addr | syndrome << 16 | code << 24 | uncorrectable << 28 | 1 << 31
+                assert req.rdata == expect, (
+                    f"ECC_LAST 0x{req.rdata:x} after a {name} response, expected 0x{expect:x}")
+                req = await bench.read(global_addr(G_ECC_CORR))
+                assert req.rdata == corr, f"ECC_CORR {req.rdata} after a {name} response"
+                req = await bench.read(global_addr(G_ECC_UNCORR))
+                assert req.rdata == uncorr, f"ECC_UNCORR {req.rdata} after a {name} response"
+        # A clean response of any source leaves everything as it was.
+        for code in codes.values():
+            bench.inject_response(code, rng.getrandbits(13), data=rng.getrandbits(64))
+        await bench.cycles(len(codes) + 3)
+        # Gather/scatter responses back to back with others.
+        for _ in range(40):
+            code = rng.choice(list(codes.values()))
+            kind = rng.random()
+            bench.inject_response(code, rng.getrandbits(13), corrected=int(kind < 0.5),
+                                  uncorrectable=int(0.5 <= kind < 0.7),
+                                  syndrome=single_error_syndrome(rng) if kind < 0.5 else
+                                  double_error_syndrome(rng) if kind < 0.7 else 0)
+            await bench.cycles(rng.randint(1, 2))
+        await bench.cycles(4)
+        await bench.dump_and_check()
+        assert bench.model.ecc_corr > corr and bench.model.ecc_uncorr > uncorr
+
+    await bench.guarded(body(), 10000)
+
+
+@cocotb.test()
+async def test_push_structure(dut):
+    """Push decode: back-to-back CMD_HI pushes to one channel and to several,
+    each FIFO written in its accept cycle with its own CMD_LO; a push to a full
+    FIFO refused between accepted pushes to others; pushes next to a FLUSH;
+    CMD_HI-like addresses that are no push (other pages, SEL, alignment)."""
+    bench = await started(dut, 27)
+    cfg, rng = bench.cfg, bench.rng
+
+    async def body():
+        # Back to back to one channel: CMD_HI only, CMD_LO kept.
+        for chan in range(cfg.channels):
+            low = rng.getrandbits(64)
+            await bench.write(chan_addr(chan, CMD_LO), low)
+            highs = [rng.getrandbits(64) for _ in range(cfg.fifo_depth)]
+            reqs = [bench.submit(True, chan_addr(chan, CMD_HI), high) for high in highs]
+            for req in reqs:
+                await bench.complete(req)
+            accepts = [req.accept for req in reqs]
+            assert accepts == list(range(accepts[0], accepts[0] + len(reqs))), accepts
+            assert [req.kind for req in reqs] == ["ack"] * cfg.fifo_depth
+            assert bench.fifo[chan] == [high << 64 | low for high in highs]
+            for _ in range(cfg.fifo_depth):
+                bench.pop(chan)
+                await bench.cycles(1)
+        # Back to back across channels: each push takes its own channel's CMD_LO.
+        lows = [rng.getrandbits(64) for _ in range(cfg.channels)]
+        for chan in range(cfg.channels):
+            await bench.write(chan_addr(chan, CMD_LO), lows[chan])
+        for _ in range(3):
+            order = [rng.randrange(cfg.channels) for _ in range(2 * cfg.channels)]
+            reqs = []
+            for chan in order:
+                if len(bench.fifo[chan]) + sum(1 for item in reqs if item[0] == chan) \
+                        < cfg.fifo_depth:
+                    high = rng.getrandbits(64)
+                    reqs.append((chan, high, bench.submit(True, chan_addr(chan, CMD_HI), high)))
+            expected = [list(entries) for entries in bench.fifo]
+            for chan, high, req in reqs:
+                await bench.complete(req)
+                assert req.kind == "ack", f"push to channel {chan}: {req.kind}"
+                expected[chan].append(high << 64 | lows[chan])
+            assert bench.fifo == expected
+            for chan in range(cfg.channels):
+                for _ in range(len(bench.fifo[chan])):
+                    bench.pop(chan)
+                    await bench.cycles(1)
+            await bench.cycles(2)
+        # A full FIFO between others: refused, the neighbours' pushes accepted
+        # in the cycles before and after.
+        full_chan = rng.randrange(cfg.channels)
+        for _ in range(cfg.fifo_depth):
+            await bench.write(chan_addr(full_chan, CMD_HI), rng.getrandbits(64))
+        others = [chan for chan in range(cfg.channels) if chan != full_chan] or [full_chan]
+        for _ in range(4):
+            before, after = rng.choice(others), rng.choice(others)
+            reqs = [bench.submit(True, chan_addr(before, CMD_HI), rng.getrandbits(64)),
+                    bench.submit(True, chan_addr(full_chan, CMD_HI), rng.getrandbits(64)),
+                    bench.submit(True, chan_addr(after, CMD_HI), rng.getrandbits(64))]
+            for req in reqs:
+                await bench.complete(req)
+            kinds = [req.kind for req in reqs]
+            expect_kinds = ["ack" if chan != full_chan else "err"
+                            for chan in (before, full_chan, after)]
+            assert kinds == expect_kinds, (kinds, expect_kinds)
+            for chan in range(cfg.channels):
+                if chan != full_chan:
+                    while bench.fifo[chan]:
+                        bench.pop(chan)
+                        await bench.cycles(1)
+        assert len(bench.fifo[full_chan]) == cfg.fifo_depth
+        # Pushes next to a FLUSH of the same channel: both pulses in their
+        # accept cycles (the scheduler keeps a push of the flush cycle).
+        for _ in range(6):
+            chan = rng.randrange(cfg.channels)
+            bench.fifo[chan] = []
+            await bench.cycles(2)
+            reqs = [bench.submit(True, chan_addr(chan, CMD_HI), rng.getrandbits(64)),
+                    bench.submit(True, chan_addr(chan, CONTROL), CTRL_FLUSH),
+                    bench.submit(True, chan_addr(chan, CMD_HI), rng.getrandbits(64))]
+            for req in reqs:
+                await bench.complete(req)
+            assert [req.kind for req in reqs] == ["ack"] * 3
+            assert [req.accept for req in reqs] == list(range(reqs[0].accept,
+                                                              reqs[0].accept + 3))
+        # Addresses near CMD_HI that are no push: ERR or a plain access,
+        # never a push pulse (the scoreboard fails any push not expected).
+        for chan in range(cfg.channels):
+            bench.fifo[chan] = []
+        await bench.cycles(2)
+        near = [global_addr(CMD_HI), POOL_BASE + CMD_HI, cfg.channels * CHAN_PAGE + CMD_HI,
+                chan_addr(0, CMD_HI) | 0x4000, chan_addr(0, CMD_HI) | 0x8000,
+                chan_addr(0, CMD_HI) + 0x80]
+        reqs = []
+        for adr in near:
+            reqs.append(bench.submit(True, adr, rng.getrandbits(64)))
+        for chan in range(cfg.channels):
+            for offset in range(1, 8):
+                reqs.append(bench.submit(True, chan_addr(chan, CMD_HI) + offset, WORD_MASK))
+            reqs.append(bench.submit(True, chan_addr(chan, CMD_HI), WORD_MASK,
+                                     sel=rng.randrange(0xFF)))
+        for req in reqs:
+            await bench.complete(req)
+        assert all(not entries for entries in bench.fifo), "a push from an address near CMD_HI"
+        assert bench.stats.get("push", 0) > 0
+        await bench.dump_and_check()
+
+    await bench.guarded(body(), 30000)
+
+
+@cocotb.test()
+async def test_fifo_corr_saturation(dut):
+    """FIFO_CORR stops at all ones when several FIFOs report in the cycle that
+    would carry past it. The count's flop is preset through the simulator, so
+    this test runs in a build without the bound checker (which counts every
+    report itself)."""
+    bench = await started(dut, 28)
+    cfg = bench.cfg
+    every = (1 << cfg.channels) - 1
+
+    async def body():
+        await bench.cycles(1)
+        near = COUNTER_MAX - cfg.channels - 1
+        dut.u_dut.u_fifo_corr_count.count_q.value = near
+        bench.model.fifo_corr = near
+        bench.settle = 3
+        await bench.cycles(3)
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == near
+        bench.fifo_reports([1])
+        await bench.cycles(3)
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == near + 1
+        bench.fifo_reports([every, every, every])
+        await bench.cycles(5)
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == COUNTER_MAX, f"FIFO_CORR 0x{req.rdata:x} did not saturate"
+        bench.fifo_reports([every])
+        await bench.cycles(3)
+        req = await bench.read(global_addr(G_FIFO_CORR))
+        assert req.rdata == COUNTER_MAX
+        await bench.dump_and_check()
 
     await bench.guarded(body(), 5000)

@@ -2,7 +2,12 @@
 directed edges and thousands of random candidates with random windows,
 active ranges and older reservations; decoded info and ranges of started
 commands; window and lock registers; the pool-window query, which sees
-active commands only."""
+active commands only; gather and scatter rules; candidates picked back to
+back, each decoded in its pick cycle and checked in the next; the pick is
+a one-hot over the FIFO heads, the other heads carrying different commands
+so that a wrong select is caught. Plusarg
+stimulus_seed offsets the seeds of the random tests, so that configurations
+with the same parameters draw different candidates."""
 import random
 import sys
 from pathlib import Path
@@ -21,6 +26,7 @@ VLEN = 64
 REG_BITS = 13
 REG_SPACE = 1 << REG_BITS
 COUNT_MAX = (1 << 24) - 1
+CMD_BITS = 128
 
 VERDICT = {0: "wait", 1: "start", 2: "reject"}  # chk_verdict_e
 EXE = {model.OP_ADD: 0, model.OP_SUB: 1, model.OP_MUL: 2, model.OP_AXPY: 3,
@@ -87,11 +93,21 @@ async def watchdog(dut):
     raise AssertionError(f"watchdog: test still running after {MAX_CYCLES} cycles")
 
 
+def stimulus_seed_plusarg():
+    """Offset of the random tests' seeds; a run that does not give it cannot
+    be repeated."""
+    value = cocotb.plusargs.get("stimulus_seed")
+    if value is None or not str(value).isdigit():
+        raise AssertionError(f"plusarg +stimulus_seed=<n> missing or malformed: {value!r}")
+    return int(value)
+
+
 class CheckerBench:
     def __init__(self, dut):
         self.dut = dut
         self.channels = int(dut.CHANNELS.value)
         self.nreg = int(dut.NREG.value)
+        self.stimulus_seed = stimulus_seed_plusarg()
         self.windows = [{"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)}
                         for _ in range(self.channels)]
         self.locks = 0
@@ -105,9 +121,11 @@ class CheckerBench:
         # Reset is asserted before the first evaluation, so no edge of the
         # random initial state is ever seen out of reset.
         dut.rst_ni.value = Immediate(0)
+        dut.fifo_chk_head_flat_i.value = 0
+        dut.sched_chk_pick_valid_i.value = 0
+        dut.sched_chk_pick_onehot_i.value = 0
         dut.sched_chk_valid_i.value = 0
         dut.sched_chk_chan_i.value = 0
-        dut.sched_chk_cmd_i.value = 0
         dut.sched_chk_ecc_err_i.value = 0
         dut.sched_chk_active_i.value = 0
         if self.has_reserved:
@@ -169,14 +187,61 @@ class CheckerBench:
         assert int(dut.tmr_mismatch_o.value) == 0, "TMR mismatch without an upset"
         await FallingEdge(dut.clk_i)
 
-    async def evaluate(self, cmd, chan, active, ecc_err=False, query=None, label="",
-                       reserved=None):
-        """Present one candidate (at a falling edge) and compare with the model.
+    def model_check(self, cmd, chan, active, ecc_err=False, reserved=None):
+        return model.check(cmd, chan, self.windows[chan], active, self.nreg, ecc_err,
+                           reserved=reserved)
 
-        active: {chan: ranges dict} of active commands (inactive channels absent).
-        reserved: {chan: ranges dict} of waiting channels whose reservation is
-        older than the candidate's; a channel is active or reserved, not both.
-        """
+    def other_head(self, cmd):
+        """A head of a channel that is not picked: a random command or the
+        picked one with a few bits flipped, never the picked command itself."""
+        while True:
+            if random.random() < 0.5:
+                head = random.getrandbits(CMD_BITS)
+            else:
+                head = cmd
+                for _ in range(random.randint(1, 4)):
+                    head ^= 1 << random.randrange(CMD_BITS)
+            if head != cmd:
+                return head
+
+    def drive_heads(self, heads):
+        flat = 0
+        for chan, head in enumerate(heads):
+            flat |= head << (chan * CMD_BITS)
+        self.dut.fifo_chk_head_flat_i.value = flat
+
+    def drive_pick(self, cmd, chan):
+        """The scheduler's pick: channel `chan`, whose head `cmd` is registered
+        as next cycle's candidate; the other heads differ from it."""
+        heads = [cmd if other == chan else self.other_head(cmd) for other in range(self.channels)]
+        self.drive_heads(heads)
+        self.dut.sched_chk_pick_valid_i.value = 1
+        self.dut.sched_chk_pick_onehot_i.value = 1 << chan
+
+    def drive_no_pick(self):
+        """No pick; the heads carry garbage and the one-hot names no channel or
+        one at random, which must not matter."""
+        self.drive_heads([random.getrandbits(CMD_BITS) for _ in range(self.channels)])
+        self.dut.sched_chk_pick_valid_i.value = 0
+        self.dut.sched_chk_pick_onehot_i.value = (
+            0 if random.random() < 0.5 else 1 << random.randrange(self.channels))
+
+    def drive_idle_check(self):
+        """No candidate under check; the other inputs carry garbage."""
+        dut = self.dut
+        dut.sched_chk_valid_i.value = 0
+        dut.sched_chk_chan_i.value = random.randrange(self.channels)
+        dut.sched_chk_ecc_err_i.value = random.getrandbits(1)
+        # A channel is never both active and reserved, valid or not.
+        active = random.getrandbits(self.channels)
+        dut.sched_chk_active_i.value = active
+        if self.has_reserved:
+            dut.sched_chk_reserved_i.value = random.getrandbits(self.channels) & ~active
+        dut.sched_chk_ranges_flat_i.value = random.getrandbits(RANGES_BITS * self.channels)
+
+    def drive_check(self, chan, active, ecc_err=False, query=None, reserved=None):
+        """Check inputs of the candidate picked in the previous cycle; returns
+        the query address driven."""
         dut = self.dut
         reserved = reserved or {}
         assert not set(active) & set(reserved), "bench: a channel both active and reserved"
@@ -199,7 +264,6 @@ class CheckerBench:
                 flat |= random.getrandbits(RANGES_BITS) << (other * RANGES_BITS)
         dut.sched_chk_valid_i.value = 1
         dut.sched_chk_chan_i.value = chan
-        dut.sched_chk_cmd_i.value = cmd
         dut.sched_chk_ecc_err_i.value = int(ecc_err)
         dut.sched_chk_active_i.value = active_mask
         if self.has_reserved:
@@ -208,18 +272,25 @@ class CheckerBench:
         if query is None:
             query = random.randrange(REG_SPACE if random.random() < 0.1 else self.nreg)
         dut.fe_chk_query_addr_i.value = query
-        await ReadOnly()
-        want_verdict, want_err = model.check(cmd, chan, self.windows[chan], active,
-                                             self.nreg, ecc_err, reserved=reserved)
+        return query
+
+    def compare(self, cmd, chan, active, ecc_err, query, label, reserved):
+        """Outputs of this cycle (read in the read-only phase) against the model."""
+        dut = self.dut
+        reserved = reserved or {}
+        want_verdict, want_err = self.model_check(cmd, chan, active, ecc_err, reserved=reserved)
         got_verdict = VERDICT.get(int(dut.chk_sched_verdict_o.value), "invalid")
         got_err = int(dut.chk_sched_err_o.value)
         where = (f"{label} cmd={cmd:#034x} {model.decode(cmd)} chan={chan} ecc={int(ecc_err)} "
-                 f"windows={self.windows[chan]} active={active} reserved={reserved}")
+                 f"windows={self.windows[chan]} active={active} "
+                 f"reserved={reserved}")
         assert (got_verdict, got_err) == (want_verdict, want_err), (
             f"verdict {got_verdict}/{got_err}, model {want_verdict}/{want_err}: {where}")
         self.count(f"{want_verdict}/{want_err}")
-        if reserved and want_verdict == "wait" and model.check(
-                cmd, chan, self.windows[chan], active, self.nreg, ecc_err)[0] == "start":
+        if model.decode(cmd).opcode in (model.OP_GATHER, model.OP_SCATTER):
+            self.count(f"gs {want_verdict}/{want_err}")
+        if reserved and want_verdict == "wait" and self.model_check(
+                cmd, chan, active, ecc_err)[0] == "start":
             self.count("wait on a reservation only")
         if want_verdict == "start":
             info = unpack(int(dut.chk_sched_info_o.value), INFO_FIELDS)
@@ -243,9 +314,37 @@ class CheckerBench:
         if not want_hit and any(rng is not None and rng[0] <= query <= rng[1]
                                 for ranges in reserved.values() for rng in ranges.values()):
             self.count("query in a reserved range only")
+        return want_verdict, want_err
+
+    async def evaluate(self, cmd, chan, active, ecc_err=False, query=None, label="",
+                       reserved=None):
+        """Pick one candidate (at a falling edge), check it in the next cycle
+        and compare with the model.
+
+        active: {chan: ranges dict} of active commands (inactive channels absent).
+        reserved: {chan: ranges dict} of waiting channels whose reservation is
+        older than the candidate's; a channel is active or reserved, not both.
+        In the check cycle another head may be picked (garbage here): the
+        verdict must come from the registered candidate alone.
+        """
+        dut = self.dut
+        self.drive_pick(cmd, chan)
+        self.drive_idle_check()
+        await ReadOnly()
+        assert VERDICT.get(int(dut.chk_sched_verdict_o.value)) == "wait", (
+            f"{label}: verdict without a candidate under check")
+        await FallingEdge(dut.clk_i)
+        query = self.drive_check(chan, active, ecc_err, query, reserved)
+        if random.random() < 0.5:
+            self.drive_pick(random.getrandbits(CMD_BITS), random.randrange(self.channels))
+        else:
+            self.drive_no_pick()
+        await ReadOnly()
+        result = self.compare(cmd, chan, active, ecc_err, query, label, reserved)
         await FallingEdge(dut.clk_i)
         dut.sched_chk_valid_i.value = 0
-        return want_verdict, want_err
+        self.drive_no_pick()
+        return result
 
 
 # ---------------------------------------------------------------------------
@@ -344,6 +443,45 @@ def laid_out_command(rng, nreg, opcode=None, shape=None):
                         scalar=rng.getrandbits(32))
 
 
+def laid_out_gs(rng, nreg, opcode=None, shape=None):
+    """A gather or scatter whose groups fit the pool, the overlap of vd with a
+    source chosen: 'disjoint', 'same_vs1', 'same_vs2', 'touch_vs1' (vd shares
+    one register with vs1), 'touch_vs2', 'adjacent', 'scalar_zero'."""
+    opcode = opcode or rng.choice([model.OP_GATHER, model.OP_SCATTER])
+    ew16 = rng.randrange(2)
+    lanes = lanes_of(ew16)
+    shape = shape or rng.choice(["disjoint", "disjoint", "disjoint", "same_vs1", "same_vs2",
+                                 "touch_vs1", "touch_vs2", "adjacent", "scalar_zero"])
+    limit = max(1, min(nreg // 6, 40))
+    count = rng.randint(1, 4 * limit)              # index registers: ceil(count / 4)
+    length = 0 if shape == "scalar_zero" else rng.randint(1, lanes * limit)
+    count_regs = -(-count // lanes)
+    index_regs = -(-count // 4)
+    length_regs = -(-length // lanes)
+    # Gather: vd holds count elements, vs1 the source length; scatter: vd holds
+    # the destination length, vs1 count elements.
+    vd_regs, vs1_regs = ((count_regs, length_regs) if opcode == model.OP_GATHER
+                         else (length_regs, count_regs))
+    vd_regs = max(vd_regs, 1)
+    vs1_regs = max(vs1_regs, 1)
+    vd = rng.randrange(0, nreg - vd_regs + 1)
+    vs1 = rng.randrange(0, nreg - vs1_regs + 1)
+    vs2 = rng.randrange(0, nreg - index_regs + 1)
+    if shape == "same_vs1":
+        vd = vs1
+    elif shape == "same_vs2":
+        vd = vs2
+    elif shape == "touch_vs1":
+        vd = rng.choice([vs1 + vs1_regs - 1, vs1 - vd_regs + 1])
+    elif shape == "touch_vs2":
+        vd = rng.choice([vs2 + index_regs - 1, vs2 - vd_regs + 1])
+    elif shape == "adjacent":
+        vd = rng.choice([vs1 + vs1_regs, vs1 - vd_regs, vs2 + index_regs, vs2 - vd_regs])
+    vd = max(0, min(vd, nreg - vd_regs))
+    return model.encode(opcode=opcode, ew16=ew16, sf=0, vd_head=vd, vs1_head=vs1, vs2_head=vs2,
+                        tag=rng.getrandbits(8), count=count, scalar=length)
+
+
 def random_active(rng, bench, candidate, chan):
     """Active commands of other channels: unrelated, or placed against the
     candidate's ranges (exact, one-register and adjacent overlaps)."""
@@ -355,7 +493,10 @@ def random_active(rng, bench, candidate, chan):
             continue  # the candidate's own channel is normally not active
         if rng.random() < 0.5:
             continue
-        ranges = model.ranges(laid_out_command(rng, bench.nreg, shape="disjoint"), bench.nreg)
+        if rng.random() < 0.3:
+            ranges = model.ranges(laid_out_gs(rng, bench.nreg, shape="disjoint"), bench.nreg)
+        else:
+            ranges = model.ranges(laid_out_command(rng, bench.nreg, shape="disjoint"), bench.nreg)
         if cand_used and rng.random() < 0.6:
             target = rng.choice(cand_used)
             name = rng.choice(["vd", "vs1", "vs2"])
@@ -561,8 +702,8 @@ async def random_candidates(dut):
     """Random candidates, windows and active ranges against the model."""
     bench = CheckerBench(dut)
     await bench.start()
-    rng = random.Random(7 + bench.nreg + bench.channels)
-    random.seed(8)
+    rng = random.Random(7 + bench.nreg + bench.channels + bench.stimulus_seed)
+    random.seed(8 + bench.stimulus_seed)
     cases = 12000
     for index in range(cases):
         if index % 200 == 0:
@@ -571,8 +712,11 @@ async def random_candidates(dut):
                     await bench.write_window(chan, sel, *random_window(rng, bench.nreg))
             await bench.check_windows()
         chan = rng.randrange(bench.channels)
-        if rng.random() < 0.45:
+        pick = rng.random()
+        if pick < 0.35:
             candidate = laid_out_command(rng, bench.nreg)
+        elif pick < 0.5:
+            candidate = laid_out_gs(rng, bench.nreg)
         else:
             candidate = random_command(rng, bench.nreg)
         saved_windows = None
@@ -599,6 +743,8 @@ async def random_candidates(dut):
     dut._log.info(f"random verdicts: {bench.stats}")
     minimum = {"start/0": 500, "wait/0": 500, "reject/1": 300, "reject/2": 300, "reject/3": 100,
                "reject/4": 100, "reject/6": 50, "query/1": 1000}
+    minimum.update({"gs start/0": 100, "gs wait/0": 100, "gs reject/2": 100,
+                    "gs reject/3": 20, "gs reject/4": 100})
     for key, least in minimum.items():
         assert bench.stats.get(key, 0) >= least, (
             f"random cases produced {key} only {bench.stats.get(key, 0)} times (want {least}): {bench.stats}")
@@ -611,7 +757,7 @@ async def windows_and_locks(dut):
     and lock bits set by pulses and never clear."""
     bench = CheckerBench(dut)
     await bench.start()
-    rng = random.Random(11)
+    rng = random.Random(11 + bench.stimulus_seed)
     for _ in range(300):
         chan = rng.randrange(bench.channels)
         action = rng.random()
@@ -711,7 +857,7 @@ async def reserved_ranges(dut):
     dut._log.info(f"directed reservation verdicts: {bench.stats}")
 
     # Random candidates with random active and reserved sets.
-    rng = random.Random(31 + bench.nreg + bench.channels)
+    rng = random.Random(31 + bench.nreg + bench.channels + bench.stimulus_seed)
     bench.stats = {}
     for index in range(6000):
         if index % 500 == 0:
@@ -745,3 +891,210 @@ async def reserved_ranges(dut):
         assert bench.stats.get(key, 0) >= least, (
             f"random cases produced {key} only {bench.stats.get(key, 0)} times (want {least}): "
             f"{bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def gather_scatter_rules(dut):
+    """GATHER and SCATTER: every start rule on their own ranges (vd count x
+    EW, vs1 s elements, vs2 count x 16-bit indices for gather; vd s elements,
+    vs1 count x EW for scatter): s = 0 drops that range, s up to 2^32 - 1, tails at NREG - 1 and
+    NREG, 13-bit wrap, windows, vd overlapping neither source (same head
+    included), and hazards both ways against running and reserved
+    gather/scatter ranges."""
+    bench = CheckerBench(dut)
+    await bench.start()
+    random.seed(41)
+    nreg = bench.nreg
+    chan = min(1, bench.channels - 1)
+    other = (chan + 1) % bench.channels
+
+    def gs(opcode, **fields):
+        base = dict(opcode=opcode, ew16=0, sf=0, vd_head=10, vs1_head=100, vs2_head=200,
+                    tag=0x3C, count=32, scalar=64)
+        base.update(fields)
+        return model.encode(**base)
+
+    cases = []
+    for opcode in (model.OP_GATHER, model.OP_SCATTER):
+        name = model.OP_NAMES[opcode]
+        # The operand sized by s (gather vs1, scatter vd) and the other one
+        # sized by the count with EW.
+        sized_by_s = "vs1_head" if opcode == model.OP_GATHER else "vd_head"
+        sized_by_count = "vd_head" if opcode == model.OP_GATHER else "vs1_head"
+        for ew16 in (0, 1):
+            lanes = lanes_of(ew16)
+            cases.append((f"{name} ew16={ew16} plain", gs(opcode, ew16=ew16)))
+            cases.append((f"{name} ew16={ew16} partial", gs(opcode, ew16=ew16, count=29, scalar=61)))
+            # s = 0: no range for that operand, whatever its head.
+            for head in (0, 10, 100, nreg - 1, nreg, REG_SPACE - 1):
+                cases.append((f"{name} ew16={ew16} s=0 head {head}",
+                              gs(opcode, ew16=ew16, scalar=0, **{sized_by_s: head})))
+            # The s-sized range: tail at NREG - 1, at NREG, 13-bit wraps, s huge.
+            head = nreg - 8
+            for length, label in [(8 * lanes, "tail NREG-1"), (8 * lanes - 1, "tail NREG-1 partial"),
+                                  (8 * lanes + 1, "tail NREG"), ((1 << 32) - 1, "s max"),
+                                  (1 << 31, "s 2^31"), (lanes * REG_SPACE, "s 13-bit wrap"),
+                                  (lanes * (REG_SPACE - head), "s wraps to register 0"),
+                                  (lanes * (REG_SPACE - head) + 1, "s wraps past register 0")]:
+                fields = {sized_by_s: head, sized_by_count: 0, "vs2_head": 300 % nreg}
+                cases.append((f"{name} ew16={ew16} {label}",
+                              gs(opcode, ew16=ew16, scalar=length, **fields)))
+            # The index range, four indices a register: tails at NREG - 1 and
+            # NREG, and counts that wrap 13 bits.
+            for count, label in [(4 * 16, "16 registers"), (4 * 16 + 1, "17 registers"),
+                                 (COUNT_MAX, "count max"), (4 * REG_SPACE, "13-bit wrap"),
+                                 (4 * (REG_SPACE - (nreg - 16)), "wraps to register 0")]:
+                fields = {"vs2_head": nreg - 16, sized_by_count: 0, sized_by_s: nreg // 2}
+                cases.append((f"{name} ew16={ew16} index {label} from NREG-16",
+                              gs(opcode, ew16=ew16, count=count, scalar=8, **fields)))
+            # The count-sized range with EW: tail at NREG - 1 and NREG.
+            for count, label in [(16 * lanes, "tail NREG-1"), (16 * lanes + 1, "tail NREG")]:
+                fields = {sized_by_count: nreg - 16, "vs2_head": 0, sized_by_s: 300 % nreg}
+                cases.append((f"{name} ew16={ew16} count {label}",
+                              gs(opcode, ew16=ew16, count=count, scalar=4, **fields)))
+            # Overlap: vd against vs1 and vs2 at every edge; a shared head
+            # fails too, unlike the element-wise in-place rule.
+            count, length = 32, 64
+            count_regs = -(-count // lanes)
+            length_regs = -(-length // lanes)
+            vd_regs = count_regs if opcode == model.OP_GATHER else length_regs
+            vs1_regs = length_regs if opcode == model.OP_GATHER else count_regs
+            for src, src_regs in (("vs1", vs1_regs), ("vs2", -(-count // 4))):
+                src_head = 100
+                for vd_head, label in [(src_head, "same head"), (src_head + src_regs - 1, "vd at src tail"),
+                                       (src_head + src_regs, "vd past src tail"),
+                                       (src_head - vd_regs + 1, "vd ends at src head"),
+                                       (src_head - vd_regs, "vd ends before src"),
+                                       (src_head + 1, "vd inside src")]:
+                    fields = {"vd_head": vd_head, "vs1_head": 300, "vs2_head": 400 % nreg}
+                    fields[f"{src}_head"] = src_head
+                    cases.append((f"{name} ew16={ew16} overlap {src} {label}",
+                                  gs(opcode, ew16=ew16, count=count, scalar=length, **fields)))
+            # With s = 0 the operand it sizes has no range and cannot overlap.
+            cases.append((f"{name} ew16={ew16} s=0 heads equal",
+                          gs(opcode, ew16=ew16, scalar=0, vd_head=100, vs1_head=100)))
+        # Illegal forms and rule order.
+        cases.append((f"{name} sf", gs(opcode, sf=1)))
+        cases.append((f"{name} rsvd_lo", gs(opcode, rsvd_lo=4)))
+        cases.append((f"{name} rsvd_hi", gs(opcode, rsvd_hi=0x80)))
+        cases.append((f"{name} zero count", gs(opcode, count=0, vd_head=REG_SPACE - 1,
+                                             vs1_head=REG_SPACE - 1, vs2_head=REG_SPACE - 1,
+                                             scalar=(1 << 32) - 1)))
+        cases.append((f"{name} range beats overlap", gs(opcode, vd_head=nreg - 1, vs1_head=nreg - 1,
+                                                      count=64, scalar=64)))
+    for label, case_cmd in cases:
+        await bench.evaluate(case_cmd, chan, {}, label=label)
+        await bench.evaluate(case_cmd, chan, {}, ecc_err=True, label=f"{label} ecc")
+
+    # Windows: each operand exactly inside, then one register outside.
+    for opcode in (model.OP_GATHER, model.OP_SCATTER):
+        cand = gs(opcode, count=32, scalar=64, vd_head=40, vs1_head=100, vs2_head=200)
+        ranges = model.ranges(cand, nreg)
+        reads = [r for r in (ranges["vs1"], ranges["vs2"]) if r is not None]
+        rd = (min(r[0] for r in reads), max(r[1] for r in reads))
+        wr = ranges["vd"]
+        for label, rd_window, wr_window in [
+                ("exact", rd, wr), ("rd base one high", (rd[0] + 1, rd[1]), wr),
+                ("rd limit one low", (rd[0], rd[1] - 1), wr), ("wr base one high", rd, (wr[0] + 1, wr[1])),
+                ("wr limit one low", rd, (wr[0], wr[1] - 1)), ("swapped", wr, rd)]:
+            await bench.write_window(chan, 0, *rd_window)
+            await bench.write_window(chan, 1, *wr_window)
+            await bench.evaluate(cand, chan, {}, label=f"{model.OP_NAMES[opcode]} window {label}")
+            # s = 0: the unused range lies outside every window and passes.
+            await bench.evaluate(gs(opcode, count=32, scalar=0, vd_head=40, vs1_head=100, vs2_head=200),
+                                 chan, {}, label=f"{model.OP_NAMES[opcode]} s=0 window {label}")
+        await bench.write_window(chan, 0, 0, nreg - 1)
+        await bench.write_window(chan, 1, 0, nreg - 1)
+
+    # Hazards both ways: a gather/scatter candidate against running and
+    # reserved element-wise or gather/scatter commands, and an element-wise
+    # candidate against a running gather/scatter, at every edge.
+    gather = gs(model.OP_GATHER, count=32, scalar=64, vd_head=40, vs1_head=100, vs2_head=200)
+    scatter = gs(model.OP_SCATTER, count=32, scalar=64, vd_head=40, vs1_head=100, vs2_head=200)
+    adder = model.encode(opcode=model.OP_ADD, count=8 * 8, vd_head=40, vs1_head=100, vs2_head=200)
+    for cand_label, cand in (("gather", gather), ("scatter", scatter), ("add", adder)):
+        cand_ranges = model.ranges(cand, nreg)
+        for holder_label, holder in (("gather", gather), ("scatter", scatter), ("add", adder)):
+            holder_ranges = model.ranges(holder, nreg)
+            for name, target in holder_ranges.items():
+                for mine_name, mine in cand_ranges.items():
+                    if target is None or mine is None:
+                        continue
+                    length = target[1] - target[0]
+                    # The holder's operand moved to meet the candidate's at an
+                    # edge, or to lie just off it; the holder's other operands
+                    # are moved out of the way.
+                    for shift_label, head in (("onto", mine[0]), ("touch tail", mine[1]),
+                                              ("past tail", mine[1] + 1),
+                                              ("touch head", mine[0] - length),
+                                              ("before head", mine[0] - length - 1)):
+                        head = max(0, min(head, nreg - 1 - length))
+                        placed = {"vd": (nreg - 1, nreg - 1), "vs1": None, "vs2": None}
+                        placed[name] = (head, head + length)
+                        label = f"{cand_label} {mine_name} vs {holder_label} {name} {shift_label}"
+                        await bench.evaluate(cand, chan, {other: placed}, label=f"{label} active")
+                        await bench.evaluate(cand, chan, {}, reserved={other: placed},
+                                             label=f"{label} reserved")
+    # A scatter with s = 0 writes nothing: a reader of its vd head never waits.
+    holder = model.ranges(gs(model.OP_SCATTER, scalar=0, vd_head=100), nreg)
+    await bench.evaluate(model.encode(opcode=model.OP_ADD, count=8, vd_head=300, vs1_head=100,
+                                      vs2_head=101), chan, {other: holder},
+                         label="reader of an s=0 scatter's vd head")
+    dut._log.info(f"gather/scatter verdicts: {bench.stats}")
+    for key in ("gs start/0", "gs wait/0", "gs reject/1", "gs reject/2", "gs reject/3",
+                "gs reject/4", "gs reject/6"):
+        assert bench.stats.get(key, 0) > 0, f"never saw {key}: {bench.stats}"
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def back_to_back_picks(dut):
+    """The scheduler picks a head in every cycle while the previous one is
+    checked: each verdict comes from the candidate picked one cycle earlier,
+    never from the head on the pick lines, with bubbles (no pick) between."""
+    bench = CheckerBench(dut)
+    await bench.start()
+    rng = random.Random(53 + bench.nreg + bench.channels + bench.stimulus_seed)
+    random.seed(54 + bench.stimulus_seed)
+    pending = None   # (cmd, chan, active, reserved, ecc) picked last cycle
+    checked = 0
+    for index in range(5000):
+        if rng.random() < 0.2:
+            item = None
+        else:
+            pick = rng.random()
+            if pick < 0.4:
+                cmd = laid_out_command(rng, bench.nreg)
+            elif pick < 0.7:
+                cmd = laid_out_gs(rng, bench.nreg)
+            else:
+                cmd = random_command(rng, bench.nreg)
+            chan = rng.randrange(bench.channels)
+            active = random_active(rng, bench, cmd, chan)
+            active.pop(chan, None)
+            reserved = random_reserved(rng, bench, cmd, chan, active) if rng.random() < 0.4 else {}
+            item = (cmd, chan, active, reserved, rng.random() < 0.02)
+        if item is None:
+            bench.drive_no_pick()
+        else:
+            bench.drive_pick(item[0], item[1])
+        query = None
+        if pending is None:
+            bench.drive_idle_check()
+        else:
+            cmd, chan, active, reserved, ecc = pending
+            query = bench.drive_check(chan, active, ecc, None, reserved)
+        await ReadOnly()
+        if pending is None:
+            assert VERDICT.get(int(dut.chk_sched_verdict_o.value)) == "wait", (
+                f"step {index}: verdict without a candidate under check")
+        else:
+            bench.compare(cmd, chan, active, ecc, query, f"back-to-back step {index}", reserved)
+            checked += 1
+        await FallingEdge(dut.clk_i)
+        pending = item
+    dut.sched_chk_valid_i.value = 0
+    bench.drive_no_pick()
+    dut._log.info(f"back-to-back verdicts over {checked} checks: {bench.stats}")
+    assert checked > 3500, f"only {checked} candidates checked"
+    for key in ("start/0", "wait/0", "reject/1", "reject/2", "reject/4"):
+        assert bench.stats.get(key, 0) > 50, f"back-to-back cases produced few {key}: {bench.stats}"

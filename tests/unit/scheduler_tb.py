@@ -4,7 +4,14 @@ compared with the model's check() on the FIFO head, the active commands and
 the reservations older than the candidate's (a head answered WAIT keeps its
 ranges reserved, aged from its first WAIT); starts and slices are checked for
 round-robin fairness; status, events and FIFO pops against the bench's
-channel model."""
+channel model. The write queue model carries each entry's WRITTEN increment
+and sticky flags; aborts come from the datapath or the gather/scatter unit,
+both in one cycle for two channels. Plusarg stimulus_seed offsets every
+test's seed; plusarg cross_source=1 lets either abort source name any
+command and element-wise entries carry flags too (the scheduler treats its
+two abort inputs and every entry's flags alike), cross_source=0 keeps to
+the integrated design (the lane datapath aborts element-wise commands, the
+gather/scatter unit its own; flags come from gather and scatter entries)."""
 import random
 import sys
 from collections import deque
@@ -75,6 +82,27 @@ def expected_info(word):
     return info
 
 
+def stimulus_seed_plusarg():
+    """Offset of every test's seed; a run that does not give it cannot be
+    repeated."""
+    value = cocotb.plusargs.get("stimulus_seed")
+    if value is None or not str(value).isdigit():
+        raise AssertionError(f"plusarg +stimulus_seed=<n> missing or malformed: {value!r}")
+    return int(value)
+
+
+def cross_source_plusarg():
+    """Whether aborts and flags come from either source for any command; a
+    run that does not say which cannot be checked."""
+    value = cocotb.plusargs.get("cross_source")
+    if value not in ("0", "1"):
+        raise AssertionError(f"plusarg +cross_source=0|1 missing or malformed: {value!r}")
+    return value == "1"
+
+
+GS_EXE = (EXE[model.OP_GATHER], EXE[model.OP_SCATTER])
+
+
 class Command:
     serial = 0
 
@@ -87,6 +115,9 @@ class Command:
         self.info = expected_info(word)
         self.nsteps = self.info["nsteps"]
         self.dot = self.info["exe"] == EXE[model.OP_DOT]
+        self.gather = self.info["exe"] == EXE[model.OP_GATHER]
+        self.scatter = self.info["exe"] == EXE[model.OP_SCATTER]
+        self.lanes = 4 if self.info["ew16"] else 8
         self.dead = False             # the poisoned step went through the datapath
         self.start_cycle = None       # cycle of its START verdict
         self.retired_cycle = None
@@ -116,6 +147,7 @@ class ChannelModel:
         self.others_given = 0
         self.retired = []        # commands in retirement order
         self.reserved_since = None  # cycle of the head's first WAIT verdict
+        self.flags = 0           # sticky flags (GATHER_OOR, SCATTER_OOR)
 
     def state(self):
         if self.halted:
@@ -134,6 +166,7 @@ class SchedBench:
         self.channels = int(dut.CHANNELS.value)
         self.nreg = int(dut.NREG.value)
         self.slice = int(dut.SLICE.value)
+        self.cross_source = cross_source_plusarg()
         self.chan = [ChannelModel() for _ in range(self.channels)]
         self.cycle = 0
         self.expect = []          # [chan, kind, first, last]
@@ -146,9 +179,16 @@ class SchedBench:
         self.issue_rate = 0.8
         # Datapath and write queue models
         self.pipeline = []        # [due, chan, cmd, step]
-        self.dp_aborts = deque()  # channels with an abort event to drive
-        self.wq = deque()         # entries {write, last, aborted, chan, cmd}
-        self.wq_events = deque()  # (write_chan or None, retire (chan, aborted) or None)
+        # Abort events waiting to be driven: {source, chan, marker, since};
+        # the marker entry enters the write queue once its abort is driven.
+        self.pending_aborts = []
+        self.pair_aborts = False  # hold an abort until the other source has one
+        self.abort_source_any = False  # either source for any command
+        self.wq = deque()         # entries {write, last, aborted, chan, cmd, inc, flags}
+        self.wq_events = deque()  # {write, inc, flags, chan, retire (aborted) or None}
+        self.flag_rate = 0.0      # chance that a live entry of any command carries a flag
+        self.gs_flag_rate = 0.2   # chance for a gather/scatter entry
+        self.clear_with_flag = 0.0  # chance of a CLEAR_FLAGS beside an entry with flags
         self.grant_rate = 0.7
         self.fe_pulses = deque()  # (chan, kind) to drive next
         self.halt_policy = "resume"
@@ -168,7 +208,9 @@ class SchedBench:
         dut.rst_ni.value = Immediate(0)
         for name in ("fifo_sched_head_valid_i", "fifo_sched_head_flat_i", "fifo_sched_head_ecc_err_i",
                      "seq_sched_ctx_ready_i", "seq_sched_rpt_valid_i", "seq_sched_rpt_i",
-                     "dp_sched_abort_valid_i", "dp_sched_abort_chan_i", "wq_sched_retire_valid_i",
+                     "dp_sched_abort_valid_i", "dp_sched_abort_chan_i", "gs_sched_abort_valid_i",
+                     "gs_sched_abort_chan_i", "wq_sched_write_inc_i", "wq_sched_flag_valid_i",
+                     "wq_sched_flag_chan_i", "wq_sched_flags_i", "wq_sched_retire_valid_i",
                      "wq_sched_retire_chan_i", "wq_sched_retire_aborted_i", "wq_sched_write_valid_i",
                      "wq_sched_write_chan_i", "fe_sched_resume_i", "fe_sched_flush_i",
                      "fe_sched_clear_flags_i", "fe_chk_win_we_i", "fe_chk_win_chan_i",
@@ -240,16 +282,29 @@ class SchedBench:
         self.driven_report = self.reports.popleft() if self.reports else None
         dut.seq_sched_rpt_valid_i.value = int(self.driven_report is not None)
         dut.seq_sched_rpt_i.value = pack(self.driven_report or {}, RPT_FIELDS)
-        self.driven_abort = self.dp_aborts.popleft() if self.dp_aborts else None
-        dut.dp_sched_abort_valid_i.value = int(self.driven_abort is not None)
-        dut.dp_sched_abort_chan_i.value = self.driven_abort or 0
-        write_chan, retire = self.wq_events.popleft() if self.wq_events else (None, None)
-        self.driven_write, self.driven_retire = write_chan, retire
-        dut.wq_sched_write_valid_i.value = int(write_chan is not None)
-        dut.wq_sched_write_chan_i.value = write_chan or 0
-        dut.wq_sched_retire_valid_i.value = int(retire is not None)
-        dut.wq_sched_retire_chan_i.value = retire[0] if retire else 0
-        dut.wq_sched_retire_aborted_i.value = int(retire[1]) if retire else 0
+        self.driven_aborts = self.pick_aborts()
+        for source in ("dp", "gs"):
+            item = next((a for a in self.driven_aborts if a["source"] == source), None)
+            getattr(dut, f"{source}_sched_abort_valid_i").value = int(item is not None)
+            getattr(dut, f"{source}_sched_abort_chan_i").value = (
+                item["chan"] if item else self.rng.randrange(8))
+        event = self.wq_events.popleft() if self.wq_events else None
+        self.driven_event = event
+        write = event is not None and event["write"]
+        flagged = event is not None and event["flags"] != 0
+        retire = event is not None and event["retire"] is not None
+        dut.wq_sched_write_valid_i.value = int(write)
+        dut.wq_sched_write_chan_i.value = event["chan"] if write else 0
+        # The increment and flag lines carry garbage when their valid is low.
+        dut.wq_sched_write_inc_i.value = event["inc"] if write else self.rng.getrandbits(13)
+        dut.wq_sched_flag_valid_i.value = int(flagged)
+        dut.wq_sched_flag_chan_i.value = event["chan"] if flagged else self.rng.randrange(8)
+        dut.wq_sched_flags_i.value = event["flags"] if flagged else self.rng.getrandbits(2)
+        dut.wq_sched_retire_valid_i.value = int(retire)
+        dut.wq_sched_retire_chan_i.value = event["chan"] if retire else 0
+        dut.wq_sched_retire_aborted_i.value = int(event["retire"]) if retire else 0
+        if flagged and self.rng.random() < self.clear_with_flag:
+            self.fe_pulses.append((event["chan"], "clear"))
         resume = flush = clear = 0
         self.driven_pulses = []
         while self.fe_pulses:
@@ -285,10 +340,12 @@ class SchedBench:
         where = f"cycle {self.cycle}"
         assert out["sched_tmr_mismatch_o"] == 0 and out["chk_tmr_mismatch_o"] == 0, (
             f"{where}: TMR mismatch without an upset")
-        assert out["sched_fe_flag_o"] == 0, f"{where}: flag event with no gather/scatter unit"
         for index, ch in enumerate(self.chan):
             status = unpack(slice_of(out["sched_fe_status_flat_o"], index, STATUS_BITS), STATUS_FIELDS)
-            assert status["flags"] == 0, f"{where}: channel {index} sticky flags {status['flags']}"
+            # Flags are exact in every cycle: set the cycle after their entry
+            # leaves the queue, cleared the cycle after CLEAR_FLAGS.
+            assert status["flags"] == ch.flags, (
+                f"{where}: channel {index} sticky flags {status['flags']}, expected {ch.flags}")
             if self.cycle < ch.quiet_until:
                 continue
             want_state = ch.state()
@@ -338,27 +395,57 @@ class SchedBench:
         # The context handshake (decided before this cycle's events).
         if out["sched_seq_ctx_valid_o"] and self.pre is None:
             self.accept(unpack(out["sched_seq_ctx_o"], CTX_FIELDS))
-        # Events the bench drove this cycle.
-        if self.driven_write is not None:
-            ch = self.chan[self.driven_write]
+        # Events the bench drove this cycle. CLEAR_FLAGS first: a flag set in
+        # the same cycle survives it.
+        for chan, kind in self.driven_pulses:
+            if kind == "clear":
+                if self.chan[chan].flags:
+                    self.count("flags cleared")
+                self.chan[chan].flags = 0
+        event = self.driven_event
+        if event is not None and event["write"]:
+            ch = self.chan[event["chan"]]
             assert ch.active is not None
-            ch.written += 1
-            self.quiet(self.driven_write)
+            ch.written += event["inc"]
+            if event["inc"] > 1:
+                self.count("write of several elements")
+            self.quiet(event["chan"])
+        if event is not None and event["flags"]:
+            ch = self.chan[event["chan"]]
+            assert ch.active is not None
+            new = event["flags"] & ~ch.flags
+            ch.flags |= event["flags"]
+            if new:
+                self.expect_event(event["chan"], "flag")
+                self.count("flag set")
+                if event["retire"] is not None:
+                    self.count("flag set with the retire")
+                if any(chan == event["chan"] and kind == "clear" for chan, kind in self.driven_pulses):
+                    self.count("flag set with a clear")
+            else:
+                # Every flag of the entry is already set: no FLAG event (an
+                # event here would be unexpected in observe_event).
+                self.count("flag already set")
         if self.driven_report is not None:
             report = self.driven_report
             ch = self.chan[report["chan"]]
             if ch.active is not None and not ch.aborting:
                 ch.progress = report["next_step"]
             self.quiet(report["chan"])
-        if self.driven_abort is not None:
-            ch = self.chan[self.driven_abort]
+        for item in self.driven_aborts:
+            ch = self.chan[item["chan"]]
             assert ch.active is not None and not ch.aborting
             ch.aborting = True
             ch.last_report = None
-            self.quiet(self.driven_abort)
+            self.quiet(item["chan"])
             self.count("abort")
-        if self.driven_retire is not None:
-            self.retire(*self.driven_retire)
+            self.count(f"abort from {item['source']}")
+            # The poisoned step's marker follows its abort into the queue.
+            self.wq.append(item["marker"])
+        if len(self.driven_aborts) == 2:
+            self.count("aborts in one cycle")
+        if event is not None and event["retire"] is not None:
+            self.retire(event["chan"], event["retire"])
         for chan, kind in self.driven_pulses:
             ch = self.chan[chan]
             if kind == "resume":
@@ -384,6 +471,8 @@ class SchedBench:
                 self.observe_event(index, "done")
             if (out["sched_fe_error_o"] >> index) & 1:
                 self.observe_event(index, "error")
+            if (out["sched_fe_flag_o"] >> index) & 1:
+                self.observe_event(index, "flag")
         if any((out["sched_seq_abort_o"] >> index) & 1 for index in range(self.channels)):
             self.seq_abort(out["sched_seq_abort_o"])
         self.fairness_bookkeeping(out)
@@ -410,21 +499,15 @@ class SchedBench:
                 head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
                 self.active_ranges(chan), self.nreg, head.ecc) != ("wait", 0):
             self.count("wait on a reservation only")
-        if got != want:
-            # The candidate is one cycle old: a conflicting command that
-            # retired in the last cycles may still hold it back.
-            recent = {index: model.ranges(cmd.word, self.nreg)
-                      for index, other in enumerate(self.chan) if index != chan
-                      for cmd in other.retired[-1:] if cmd.retired_cycle >= self.cycle - 2}
-            active_then = dict(self.active_ranges(chan))
-            active_then.update(recent)
-            late = model.check(head.word, chan, {"rd": (0, self.nreg - 1), "wr": (0, self.nreg - 1)},
-                               active_then, self.nreg, head.ecc, reserved=reserved)
-            assert got == ("wait", 0) and late == ("wait", 0), (
-                f"{where}: verdict {got}, model {want} for head {head} against active "
-                f"{self.active_ranges(chan)} and older reservations {reserved}")
-            self.count("wait on a just-retired command")
+        # The check reads the active commands and reservations from flops in
+        # the check cycle: a command that retired in an earlier cycle no
+        # longer holds the candidate back, so the verdict is the model's.
+        assert got == want, (
+            f"{where}: verdict {got}, model {want} for head {head} against active "
+            f"{self.active_ranges(chan)} and older reservations {reserved}")
         self.count(f"verdict/{got[0]}/{got[1]}")
+        if model.decode(head.word).opcode in (model.OP_GATHER, model.OP_SCATTER):
+            self.count(f"gs verdict/{got[0]}/{got[1]}")
         if got[0] == "wait":
             if ch.reserved_since is None:
                 ch.reserved_since = self.cycle
@@ -583,21 +666,39 @@ class SchedBench:
                     self.leave(entry, all_issued=0)
                 else:
                     entry["count"] = 0
-        # Datapath: steps reach the write queue in order.
+        # Datapath and gather/scatter unit: one entry per step, in order. A
+        # scatter entry writes a run of elements (its increment) and may be a
+        # last entry without a write; gather and scatter entries may carry
+        # their out-of-range flag. A poisoned step reports an abort (the
+        # unit's own source for gather and scatter); its marker follows.
         while self.pipeline and self.pipeline[0][0] <= self.cycle:
             _, chan, cmd, step = self.pipeline.pop(0)
             last = step == cmd.nsteps - 1
+            entry = {"write": 0, "last": 0, "aborted": 0, "inc": 1, "flags": 0, "chan": chan}
             if cmd.dead:
-                entry = {"write": 0, "last": 0, "aborted": 0}
+                pass
             elif cmd.poison is not None and step == cmd.poison:
-                entry = {"write": 0, "last": 1, "aborted": 1}
                 cmd.dead = True
-                self.dp_aborts.append(chan)
+                entry.update(last=1, aborted=1)
+                gs_cmd = cmd.gather or cmd.scatter
+                source = "gs" if gs_cmd else "dp"
+                if self.abort_source_any:
+                    source = rng.choice(["dp", "gs"])
+                self.pending_aborts.append({"source": source, "chan": chan, "marker": entry,
+                                            "since": self.cycle})
+                continue
             elif cmd.dot:
-                entry = {"write": int(last), "last": int(last), "aborted": 0}
+                entry.update(write=int(last), last=int(last))
             else:
-                entry = {"write": 1, "last": int(last), "aborted": 0}
-            entry["chan"] = chan
+                entry.update(write=1, last=int(last))
+                if cmd.scatter:
+                    entry["inc"] = rng.randint(1, 2 * cmd.lanes)
+                    if last and rng.random() < 0.3:
+                        entry["write"] = 0   # skipped elements behind no run
+                if (cmd.gather or cmd.scatter) and rng.random() < self.gs_flag_rate:
+                    entry["flags"] = model.FLAG_GATHER_OOR if cmd.gather else model.FLAG_SCATTER_OOR
+                elif rng.random() < self.flag_rate:
+                    entry["flags"] = rng.randint(1, 3)
             self.wq.append(entry)
         # Write queue: one entry leaves a cycle; writes wait for a grant.
         if self.wq and not self.wq_events:
@@ -605,8 +706,24 @@ class SchedBench:
             if not head["write"] or rng.random() < self.grant_rate:
                 self.wq.popleft()
                 self.credits += 1
-                retire = (head["chan"], head["aborted"]) if head["last"] else None
-                self.wq_events.append((head["chan"] if head["write"] else None, retire))
+                self.wq_events.append({"write": head["write"], "inc": head["inc"],
+                                       "flags": head["flags"], "chan": head["chan"],
+                                       "retire": head["aborted"] if head["last"] else None})
+
+    def pick_aborts(self):
+        """Abort events to drive this cycle, at most one a source. In pairing
+        mode an abort waits (a bounded time) for one of the other source, so
+        that both pulse in one cycle for two channels."""
+        picked = []
+        for source in ("dp", "gs"):
+            item = next((a for a in self.pending_aborts if a["source"] == source), None)
+            if item is not None:
+                picked.append(item)
+        if self.pair_aborts and len(picked) == 1 and self.cycle - picked[0]["since"] < 60:
+            picked = []
+        for item in picked:
+            self.pending_aborts.remove(item)
+        return picked
 
     def leave(self, entry, all_issued):
         self.reports.append({"chan": entry["chan"], "next_step": entry["next"],
@@ -622,7 +739,8 @@ class SchedBench:
 
     def busy(self):
         return (any(ch.program or ch.fifo or ch.active is not None for ch in self.chan)
-                or self.halt_release or self.fe_pulses or self.pipeline or self.wq or self.wq_events or self.reports or self.expect)
+                or self.halt_release or self.fe_pulses or self.pipeline or self.wq or self.wq_events
+                or self.reports or self.expect or self.pending_aborts)
 
     async def step_until(self, predicate, limit, what):
         for _ in range(limit):
@@ -673,6 +791,26 @@ def command(rng, base, span, opcode=None, nregs=None, **overrides):
     return model.encode(**fields)
 
 
+def gs_command(rng, base, span, opcode=None, **overrides):
+    """A legal gather or scatter whose groups lie in [base, base + span): vd
+    in the first third, vs1 in the second, the indices in the last; the
+    scalar (source or destination length) fits its third, and is sometimes 0."""
+    opcode = opcode or rng.choice([model.OP_GATHER, model.OP_SCATTER])
+    ew16 = rng.randrange(2)
+    lanes = 4 if ew16 else 8
+    third = max(1, span // 3)
+    count = rng.randint(1, 4 * third)      # index registers: ceil(count / 4)
+    if opcode == model.OP_GATHER:
+        count = min(count, lanes * third)  # destination registers
+    scalar = 0 if rng.random() < 0.1 else rng.randint(1, lanes * third)
+    if opcode == model.OP_SCATTER:
+        count = min(count, lanes * third)  # source registers
+    fields = dict(opcode=opcode, ew16=ew16, sf=0, vd_head=base, vs1_head=base + third,
+                  vs2_head=base + 2 * third, tag=rng.getrandbits(8), count=count, scalar=scalar)
+    fields.update(overrides)
+    return model.encode(**fields)
+
+
 def channel_region(bench, chan):
     span = bench.nreg // bench.channels
     return chan * span, span
@@ -682,7 +820,7 @@ def channel_region(bench, chan):
 async def retire_in_order(dut):
     """Independent channels run random commands to completion: one active
     command per channel in FIFO order, DONE events, status fields."""
-    rng = random.Random(1)
+    rng = random.Random(1 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.init_done = 1
@@ -706,7 +844,7 @@ async def retire_in_order(dut):
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
 async def init_gates_starts(dut):
     """Commands queue but do not start before the pool is zeroized."""
-    rng = random.Random(2)
+    rng = random.Random(2 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.init_done = 0
@@ -727,7 +865,7 @@ async def hazards_wait(dut):
     """Channels share one region: conflicting commands wait for each other
     (every verdict against the model), a waiting channel never blocks the
     others, and every command completes."""
-    rng = random.Random(3)
+    rng = random.Random(3 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     shared = min(96, bench.nreg)
@@ -750,7 +888,7 @@ async def hazards_wait(dut):
 async def waiting_channel_does_not_block(dut):
     """Channel 0 waits on channel 1's long command; the others start and
     retire meanwhile."""
-    rng = random.Random(4)
+    rng = random.Random(4 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.issue_rate = 0.3
@@ -781,7 +919,7 @@ async def rejects_halt_until_resume_or_flush(dut):
     """Rejected commands (ECC, ILLEGAL, RANGE, OVERLAP) retire at once with
     their code, raise ERROR and halt the channel; queued commands stay until
     RESUME starts the next or FLUSH drops them."""
-    rng = random.Random(5)
+    rng = random.Random(5 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.halt_policy = "mixed"
@@ -817,7 +955,7 @@ async def aborts_retire_uncorrectable(dut):
     """An uncorrectable operand aborts the running command: ABORTING with the
     sequencer abort raised, retire as UNCORRECTABLE with the registers written
     so far, ERROR, halt until RESUME; the other channels run on."""
-    rng = random.Random(6)
+    rng = random.Random(6 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.halt_policy = "mixed"
@@ -836,7 +974,7 @@ async def aborts_retire_uncorrectable(dut):
 async def slices_round_robin(dut):
     """Every channel saturated with long commands: slices go round robin
     (checked at every context) and each command runs to completion."""
-    rng = random.Random(7)
+    rng = random.Random(7 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.issue_rate = 1.0
@@ -886,7 +1024,7 @@ async def reservation_stops_overtaking(dut):
     starts right after B's first writer retires and before B's second writer
     starts; B's later writers follow in order. Repeated for channel pairs in
     both round-robin orders."""
-    rng = random.Random(8)
+    rng = random.Random(8 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.issue_rate = 0.5
@@ -939,7 +1077,7 @@ async def waiting_commands_start_by_age(dut):
     retires. In odd rounds only the first waiter reads the writer's
     destination: the later ones conflict with no running command, only with
     the older reservations, and must wait all the same."""
-    rng = random.Random(9)
+    rng = random.Random(9 + stimulus_seed_plusarg())
     bench = SchedBench(dut, rng)
     await bench.start()
     bench.issue_rate = 0.6
@@ -975,3 +1113,122 @@ async def waiting_commands_start_by_age(dut):
     assert bench.stats.get("wait on a reservation only", 0) >= len(orders), (
         f"later waiters never held back by a reservation alone: {bench.stats}")
     dut._log.info(f"stats {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def abort_sources_same_cycle(dut):
+    """Uncorrectable operands on many channels at once, the datapath's and the
+    gather/scatter unit's aborts held until both pulse in one cycle for two
+    channels: each channel aborts, retires UNCORRECTABLE with its registers
+    written, and halts; the others run on."""
+    rng = random.Random(10 + stimulus_seed_plusarg())
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.pair_aborts = True
+    bench.halt_delay = (2, 8)
+    # The integrated design aborts element-wise commands from the lane
+    # datapath and gather/scatter from the unit; the cross-source variant
+    # lets either source abort any command, which the scheduler cannot tell
+    # apart.
+    bench.abort_source_any = bench.cross_source
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(16):
+            if rng.random() < 0.5:
+                word = gs_command(rng, base, span)
+            else:
+                word = command(rng, base, span, nregs=rng.randint(2, 6))
+            nsteps = expected_info(word)["nsteps"]
+            poison = rng.randrange(nsteps) if nsteps and rng.random() < 0.8 else None
+            bench.chan[chan].program.append(Command(word, poison=poison))
+    await bench.run()
+    dut._log.info(f"stats {bench.stats}")
+    assert bench.stats.get("abort from dp", 0) >= 4, bench.stats
+    assert bench.stats.get("abort from gs", 0) >= 4, bench.stats
+    assert bench.stats.get("aborts in one cycle", 0) >= 3, (
+        f"the two sources seldom pulsed together: {bench.stats}")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def flags_and_written(dut):
+    """Entries leaving the write queue set sticky flags (a FLAG event when a
+    flag is new, also in the cycle of the command's retire) until
+    CLEAR_FLAGS, and a flag set in the cycle of a clear survives it; each
+    written entry adds its increment to WRITTEN (a scatter run: several
+    elements). Gather and scatter commands carry their own flags; in the
+    cross-source variant element-wise entries carry flags too."""
+    rng = random.Random(11 + stimulus_seed_plusarg())
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.halt_delay = (2, 8)
+    bench.flag_rate = 0.2 if bench.cross_source else 0.0
+    bench.gs_flag_rate = 0.3
+    bench.clear_with_flag = 0.1
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(16):
+            if rng.random() < 0.6:
+                word = gs_command(rng, base, span)
+            else:
+                word = command(rng, base, span)
+            nsteps = expected_info(word)["nsteps"]
+            poison = rng.randrange(nsteps) if nsteps and rng.random() < 0.15 else None
+            bench.chan[chan].program.append(Command(word, poison=poison))
+    # CLEAR_FLAGS often, so that some land in the cycle a flag is set.
+    cleared = 0
+    while bench.busy():
+        for chan in range(bench.channels):
+            if rng.random() < 0.02:
+                bench.fe_pulses.append((chan, "clear"))
+                cleared += 1
+        await bench.step()
+        assert bench.cycle < 60000, "flags_and_written did not finish"
+    for _ in range(8):
+        await bench.step()
+    dut._log.info(f"stats {bench.stats}")
+    assert bench.stats.get("flag set", 0) >= 3 * bench.channels, bench.stats
+    assert bench.stats.get("flag set with the retire", 0) >= 1, bench.stats
+    assert bench.stats.get("flag set with a clear", 0) >= 1, bench.stats
+    assert bench.stats.get("flag already set", 0) >= 1, bench.stats
+    assert bench.stats.get("flags cleared", 0) >= 10, bench.stats
+    assert bench.stats.get("write of several elements", 0) >= 20, bench.stats
+    assert bench.stats.get("gs verdict/start/0", 0) >= 20, bench.stats
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def flag_event_only_when_new(dut):
+    """Every entry of long commands on two channels carries a flag: the first
+    entry with a flag not yet set gives a FLAG event, later entries with the
+    same flags give none (any such event is unexpected in the bench) until a
+    CLEAR_FLAGS, after which the next flagged entry gives an event again;
+    flags stay sticky across the command's retire and the next command."""
+    rng = random.Random(12 + stimulus_seed_plusarg())
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.flag_rate = 1.0
+    bench.gs_flag_rate = 1.0
+    bench.halt_delay = (2, 8)
+    chans = sorted({0, bench.channels - 1})
+    for chan in chans:
+        base, span = channel_region(bench, chan)
+        for _ in range(4):
+            if rng.random() < 0.5:
+                word = gs_command(rng, base, span, opcode=model.OP_GATHER)
+            else:
+                word = command(rng, base, span, opcode=model.OP_ADD, nregs=8)
+            bench.chan[chan].program.append(Command(word))
+    # CLEAR_FLAGS now and then, at most every 40 cycles a channel.
+    last_clear = {chan: 0 for chan in chans}
+    while bench.busy():
+        for chan in chans:
+            if bench.cycle - last_clear[chan] >= 40 and rng.random() < 0.05:
+                bench.fe_pulses.append((chan, "clear"))
+                last_clear[chan] = bench.cycle
+        await bench.step()
+        assert bench.cycle < 20000, "flag_event_only_when_new did not finish"
+    for _ in range(8):
+        await bench.step()
+    dut._log.info(f"stats {bench.stats}")
+    assert bench.stats.get("flag already set", 0) >= 20, bench.stats
+    assert bench.stats.get("flag set", 0) >= len(chans), bench.stats
+    assert bench.stats.get("flags cleared", 0) >= 2, bench.stats

@@ -36,12 +36,19 @@ module tb_scheduler
     output logic [CHANNELS*InfoW-1:0] sched_dp_info_flat_o,
     input logic dp_sched_abort_valid_i,
     input logic [ChanW-1:0] dp_sched_abort_chan_i,
+    // Gather/scatter unit
+    input logic gs_sched_abort_valid_i,
+    input logic [ChanW-1:0] gs_sched_abort_chan_i,
     // Write queue
     input logic wq_sched_retire_valid_i,
     input logic [ChanW-1:0] wq_sched_retire_chan_i,
     input logic wq_sched_retire_aborted_i,
     input logic wq_sched_write_valid_i,
     input logic [ChanW-1:0] wq_sched_write_chan_i,
+    input logic [StepW-1:0] wq_sched_write_inc_i,
+    input logic wq_sched_flag_valid_i,
+    input logic [ChanW-1:0] wq_sched_flag_chan_i,
+    input logic [FlagW-1:0] wq_sched_flags_i,
     // Front end
     input logic [CHANNELS-1:0] fe_sched_resume_i,
     input logic [CHANNELS-1:0] fe_sched_flush_i,
@@ -77,7 +84,8 @@ module tb_scheduler
   logic         [RegAddrW-1:0] rd_limit           [CHANNELS];
   logic         [RegAddrW-1:0] wr_base            [CHANNELS];
   logic         [RegAddrW-1:0] wr_limit           [CHANNELS];
-  cmd_t                        cand_cmd;
+  logic                        pick_valid;
+  logic         [CHANNELS-1:0] pick_onehot;
   logic                        cand_ecc_err;
   logic         [CHANNELS-1:0] sched_chk_reserved;
   cmd_info_t                   verdict_info;
@@ -105,9 +113,10 @@ module tb_scheduler
       .fifo_sched_head_ecc_err_i(fifo_sched_head_ecc_err_i),
       .sched_fifo_pop_o         (sched_fifo_pop_o),
       .sched_fifo_flush_o       (sched_fifo_flush_o),
+      .sched_chk_pick_valid_o   (pick_valid),
+      .sched_chk_pick_onehot_o  (pick_onehot),
       .sched_chk_valid_o        (sched_chk_valid_o),
       .sched_chk_chan_o         (sched_chk_chan_o),
-      .sched_chk_cmd_o          (cand_cmd),
       .sched_chk_ecc_err_o      (cand_ecc_err),
       .sched_chk_active_o       (sched_chk_active_o),
       .sched_chk_reserved_o     (sched_chk_reserved),
@@ -125,11 +134,17 @@ module tb_scheduler
       .sched_dp_info_o          (dp_info),
       .dp_sched_abort_valid_i   (dp_sched_abort_valid_i),
       .dp_sched_abort_chan_i    (dp_sched_abort_chan_i),
+      .gs_sched_abort_valid_i   (gs_sched_abort_valid_i),
+      .gs_sched_abort_chan_i    (gs_sched_abort_chan_i),
       .wq_sched_retire_valid_i  (wq_sched_retire_valid_i),
       .wq_sched_retire_chan_i   (wq_sched_retire_chan_i),
       .wq_sched_retire_aborted_i(wq_sched_retire_aborted_i),
       .wq_sched_write_valid_i   (wq_sched_write_valid_i),
       .wq_sched_write_chan_i    (wq_sched_write_chan_i),
+      .wq_sched_write_inc_i     (wq_sched_write_inc_i),
+      .wq_sched_flag_valid_i    (wq_sched_flag_valid_i),
+      .wq_sched_flag_chan_i     (wq_sched_flag_chan_i),
+      .wq_sched_flags_i         (wq_sched_flags_i),
       .fe_sched_resume_i        (fe_sched_resume_i),
       .fe_sched_flush_i         (fe_sched_flush_i),
       .fe_sched_clear_flags_i   (fe_sched_clear_flags_i),
@@ -145,33 +160,35 @@ module tb_scheduler
       .CHANNELS(CHANNELS),
       .NREG    (NREG)
   ) u_checker (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .sched_chk_valid_i   (sched_chk_valid_o),
-      .sched_chk_chan_i    (sched_chk_chan_o),
-      .sched_chk_cmd_i     (cand_cmd),
-      .sched_chk_ecc_err_i (cand_ecc_err),
-      .sched_chk_active_i  (sched_chk_active_o),
-      .sched_chk_reserved_i(sched_chk_reserved),
-      .sched_chk_ranges_i  (active_ranges),
-      .chk_sched_verdict_o (chk_sched_verdict_o),
-      .chk_sched_err_o     (chk_sched_err_o),
-      .chk_sched_info_o    (verdict_info),
-      .chk_sched_ranges_o  (verdict_ranges),
-      .fe_chk_win_we_i     (fe_chk_win_we_i),
-      .fe_chk_win_chan_i   (fe_chk_win_chan_i),
-      .fe_chk_win_sel_i    (fe_chk_win_sel_i),
-      .fe_chk_win_base_i   (fe_chk_win_base_i),
-      .fe_chk_win_limit_i  (fe_chk_win_limit_i),
-      .fe_chk_lock_set_i   (fe_chk_lock_set_i),
-      .chk_fe_lock_o       (chk_fe_lock_o),
-      .chk_fe_rd_base_o    (rd_base),
-      .chk_fe_rd_limit_o   (rd_limit),
-      .chk_fe_wr_base_o    (wr_base),
-      .chk_fe_wr_limit_o   (wr_limit),
-      .fe_chk_query_addr_i (fe_chk_query_addr_i),
-      .chk_fe_query_hit_o  (chk_fe_query_hit_o),
-      .tmr_mismatch_o      (chk_tmr_mismatch_o)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .fifo_chk_head_i        (fifo_heads),
+      .sched_chk_pick_valid_i (pick_valid),
+      .sched_chk_pick_onehot_i(pick_onehot),
+      .sched_chk_valid_i      (sched_chk_valid_o),
+      .sched_chk_chan_i       (sched_chk_chan_o),
+      .sched_chk_ecc_err_i    (cand_ecc_err),
+      .sched_chk_active_i     (sched_chk_active_o),
+      .sched_chk_reserved_i   (sched_chk_reserved),
+      .sched_chk_ranges_i     (active_ranges),
+      .chk_sched_verdict_o    (chk_sched_verdict_o),
+      .chk_sched_err_o        (chk_sched_err_o),
+      .chk_sched_info_o       (verdict_info),
+      .chk_sched_ranges_o     (verdict_ranges),
+      .fe_chk_win_we_i        (fe_chk_win_we_i),
+      .fe_chk_win_chan_i      (fe_chk_win_chan_i),
+      .fe_chk_win_sel_i       (fe_chk_win_sel_i),
+      .fe_chk_win_base_i      (fe_chk_win_base_i),
+      .fe_chk_win_limit_i     (fe_chk_win_limit_i),
+      .fe_chk_lock_set_i      (fe_chk_lock_set_i),
+      .chk_fe_lock_o          (chk_fe_lock_o),
+      .chk_fe_rd_base_o       (rd_base),
+      .chk_fe_rd_limit_o      (rd_limit),
+      .chk_fe_wr_base_o       (wr_base),
+      .chk_fe_wr_limit_o      (wr_limit),
+      .fe_chk_query_addr_i    (fe_chk_query_addr_i),
+      .chk_fe_query_hit_o     (chk_fe_query_hit_o),
+      .tmr_mismatch_o         (chk_tmr_mismatch_o)
   );
 
 endmodule

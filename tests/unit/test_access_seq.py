@@ -23,8 +23,7 @@ def cocotb_tests_run(build_name):
 
 def access_seq_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv", RTL / "iv_access_seq.sv"]
-    if (RTL / "sva" / "iv_access_seq_checker.sv").exists():
-        sources.append(RTL / "sva" / "iv_access_seq_checker.sv")
+    sources += iv_runner.checkers("iv_access_seq")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

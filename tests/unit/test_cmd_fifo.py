@@ -1,6 +1,8 @@
 """Unit test of iv_cmd_fifo at every supported depth: level, full and empty
-against a Python queue, ignored push and pop, SECDED correction of the payload,
-write-back of a corrected head into its slot."""
+against a Python queue, ignored push and pop, a push kept in a flush cycle,
+SECDED correction of the payload and of the head register, write-back of a
+corrected head into the head register, one correction report per corrected
+entry."""
 import os
 import sys
 from pathlib import Path
@@ -31,9 +33,7 @@ def fifo_sources(with_checkers=True):
     sources = [RTL / name for name in (
         "iv_pkg.sv", "iv_tmr_reg.sv", "iv_secded_enc.sv", "iv_secded_dec.sv", "iv_cmd_fifo.sv")]
     if with_checkers:
-        for checker in ("iv_tmr_reg_checker.sv", "iv_cmd_fifo_checker.sv"):
-            if (RTL / "sva" / checker).exists():
-                sources.append(RTL / "sva" / checker)
+        sources += iv_runner.checkers("iv_tmr_reg", "iv_cmd_fifo")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources
@@ -48,10 +48,11 @@ def test_cmd_fifo(depth):
         "cmd_fifo_tb",
         parameters={"FIFO_DEPTH": depth},
         seed=100 + depth,
-        testcase=["random_traffic", "single_bit_flips_corrected", "double_bit_flip_detected"],
+        testcase=["random_traffic", "single_bit_flips_corrected", "double_bit_flip_detected",
+                  "push_during_flush_kept"],
         build_args=FAST_SECDED,
     )
-    assert cocotb_tests_run(f"unit_cmd_fifo_d{depth}") == 3
+    assert cocotb_tests_run(f"unit_cmd_fifo_d{depth}") == 4
 
 
 HEAD_WRITE_BACK_TESTS = [
@@ -64,7 +65,7 @@ HEAD_WRITE_BACK_TESTS = [
 
 @pytest.mark.parametrize("depth", [2, 4, 8])
 def test_cmd_fifo_head_write_back(depth):
-    # A correctable head is written back into its slot in the next cycle,
+    # A correctable head is written back into the head register in the next cycle,
     # unless popped or flushed; uncorrectable words are never rewritten.
     iv_runner.run(
         f"unit_cmd_fifo_wb_d{depth}",
@@ -94,3 +95,20 @@ def test_cmd_fifo_ignored_requests(depth):
         build_args=FAST_SECDED,
     )
     assert cocotb_tests_run(f"unit_cmd_fifo_ignored_d{depth}") == 1
+
+
+@pytest.mark.parametrize("depth", [2, 4, 8])
+def test_cmd_fifo_corrected_report(depth):
+    # Each entry corrected at the head is reported once on fifo_fe_corrected_o
+    # (the front end's FIFO_CORR count); double-bit entries and flushed ones are not.
+    iv_runner.run(
+        f"unit_cmd_fifo_corr_d{depth}",
+        "iv_cmd_fifo",
+        fifo_sources(),
+        "cmd_fifo_tb",
+        parameters={"FIFO_DEPTH": depth},
+        seed=400 + depth,
+        testcase=["corrected_entries_reported_once"],
+        build_args=FAST_SECDED,
+    )
+    assert cocotb_tests_run(f"unit_cmd_fifo_corr_d{depth}") == 1

@@ -11,9 +11,7 @@ UNIT = Path(__file__).resolve().parent
 
 def fix_queue_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_fix_queue.sv"]
-    checker = RTL / "sva" / "iv_fix_queue_checker.sv"
-    if checker.exists():
-        sources.append(checker)
+    sources += iv_runner.checkers("iv_fix_queue")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

@@ -1,6 +1,8 @@
 """Unit test of iv_group_checker: start verdicts against the reference model
 over random and edge candidates, windows, locks, older reservations and the
-pool-window query."""
+pool-window query. Configurations with the same parameters differ in the
+seeds of the random tests (stimulus_seed)."""
+import os
 import sys
 from pathlib import Path
 
@@ -13,34 +15,42 @@ RTL = iv_runner.ROOT / "rtl"
 UNIT = Path(__file__).resolve().parent
 
 
+def build_root():
+    return Path(os.environ.get("IV_BUILD_ROOT", iv_runner.ROOT / "build"))
+
+
 def cocotb_tests_run(build_name):
     """Number of cocotb tests in the run's results: a filter that matched
     nothing must not pass as an empty success."""
-    results = sorted((iv_runner.ROOT / "build" / build_name).glob("*.result.xml"),
+    results = sorted((build_root() / build_name).glob("*.result.xml"),
                      key=lambda path: path.stat().st_mtime)
-    assert results, f"no cocotb results in build/{build_name}"
+    assert results, f"no cocotb results in {build_root() / build_name}"
     return results[-1].read_text().count("<testcase ")
 
 
 def checker_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv", RTL / "iv_group_checker.sv"]
-    for checker in ("iv_tmr_reg_checker.sv", "iv_group_checker_checker.sv"):
-        if (RTL / "sva" / checker).exists():
-            sources.append(RTL / "sva" / checker)
+    sources += iv_runner.checkers("iv_tmr_reg", "iv_group_checker")
     sources.append(UNIT / "tb_group_checker.sv")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources
 
 
-@pytest.mark.parametrize("channels,nreg", [(8, 512), (8, 256), (8, 1024), (3, 512)])
-def test_group_checker(channels, nreg):
+# (channels, nreg, seed, stimulus_seed): the seed sets the random initial
+# flop values, stimulus_seed offsets the random tests' seeds.
+@pytest.mark.parametrize("channels,nreg,seed,stimulus_seed", [
+    (8, 512, 820, 1000), (8, 256, 564, 1000), (8, 1024, 1332, 1000), (3, 512, 815, 1000),
+    (8, 512, 837, 0), (8, 1024, 1349, 0), (3, 512, 832, 0)])
+def test_group_checker(channels, nreg, seed, stimulus_seed):
+    name = f"unit_group_checker_c{channels}_n{nreg}_st{stimulus_seed}"
     iv_runner.run(
-        f"unit_group_checker_c{channels}_n{nreg}",
+        name,
         "tb_group_checker",
         checker_sources(),
         "group_checker_tb",
         parameters={"CHANNELS": channels, "NREG": nreg},
-        seed=300 + channels + nreg,
+        seed=seed,
+        plusargs=[f"+stimulus_seed={stimulus_seed}"],
     )
-    assert cocotb_tests_run(f"unit_group_checker_c{channels}_n{nreg}") == 4
+    assert cocotb_tests_run(name) == 6

@@ -32,9 +32,8 @@ def gs_unit_sources():
     units = sorted(path for path in RTL.glob("iv_gs_*.sv") if path.name != "iv_gs_unit.sv")
     sources = [RTL / name for name in ("iv_pkg.sv", "iv_tmr_reg.sv", "iv_secded_enc.sv",
                                        "iv_secded_dec.sv")]
-    sources += units + [RTL / "iv_gs_unit.sv", RTL / "sva" / "iv_gs_unit_checker.sv"]
-    if (RTL / "sva" / "iv_tmr_reg_checker.sv").exists():
-        sources.append(RTL / "sva" / "iv_tmr_reg_checker.sv")
+    sources += units + [RTL / "iv_gs_unit.sv"]
+    sources += iv_runner.checkers("iv_gs_unit", "iv_tmr_reg")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

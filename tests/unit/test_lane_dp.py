@@ -26,7 +26,7 @@ def cocotb_tests_run(build_name):
 def lane_dp_sources():
     sources = [RTL / name for name in (
         "iv_pkg.sv", "iv_tmr_reg.sv", "iv_secded_enc.sv", "iv_simd_mul.sv", "iv_lane_dp.sv")]
-    sources += [RTL / "sva" / name for name in ("iv_tmr_reg_checker.sv", "iv_lane_dp_checker.sv")]
+    sources += iv_runner.checkers("iv_tmr_reg", "iv_lane_dp")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

@@ -29,10 +29,7 @@ SUBSYS_TESTS = ["subsys_zeroize", "subsys_fix_race"]
 
 
 def with_checkers(units, sources):
-    for unit in units:
-        checker = RTL / "sva" / f"{unit}_checker.sv"
-        if checker.exists():
-            sources.append(checker)
+    sources += iv_runner.checkers(*units)
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources
@@ -42,7 +39,7 @@ def pool_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_secded_dec.sv", RTL / "iv_sram_wrap.sv",
                RTL / "iv_pool.sv", MODELS / "iv_sram_model_core.sv"]
     sources += [MODELS / f"{macro}.sv" for macro in MACROS]
-    return with_checkers(["iv_sram_wrap", "iv_pool"], sources)
+    return with_checkers(["iv_pool"], sources)
 
 
 def subsys_sources():

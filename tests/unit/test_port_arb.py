@@ -12,9 +12,7 @@ UNIT = Path(__file__).resolve().parent
 
 def port_arb_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_port_arb.sv"]
-    checker = RTL / "sva" / "iv_port_arb_checker.sv"
-    if checker.exists():
-        sources.append(checker)
+    sources += iv_runner.checkers("iv_port_arb")
     sources.append(UNIT / "port_arb_bench.sv")
     for path in sources:
         assert path.exists(), f"missing source {path}"

@@ -19,10 +19,8 @@ def scrubber_sources():
     sources.append(MODELS / "iv_sram_model_core.sv")
     sources += [MODELS / f"RM_IHPSG13_1P_{size}_bm_bist.sv" for size in MACRO_SIZES]
     sources.append(UNIT / "pool_subsys_bench.sv")
-    for unit in UNITS:
-        checker = RTL / "sva" / f"{unit}_checker.sv"
-        if checker.exists():
-            sources.append(checker)
+    # iv_sram_wrap has no checker of its own.
+    sources += iv_runner.checkers(*[unit for unit in UNITS if unit != "iv_sram_wrap"])
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

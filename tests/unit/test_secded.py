@@ -11,10 +11,8 @@ UNIT = Path(__file__).resolve().parent
 
 def secded_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_secded_enc.sv", RTL / "iv_secded_dec.sv"]
-    for unit in ("iv_secded_enc", "iv_secded_dec"):
-        checker = RTL / "sva" / f"{unit}_checker.sv"
-        if checker.exists():
-            sources.append(checker)
+    # The encoder and decoder are combinational and have no bound checker;
+    # the bench compares them with the Python Hsiao code.
     sources.append(UNIT / "secded_bench.sv")
     for path in sources:
         assert path.exists(), f"missing source {path}"

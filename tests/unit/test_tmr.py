@@ -21,9 +21,7 @@ def cocotb_tests_run(build_name):
 
 def tmr_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv"]
-    checker = RTL / "sva" / "iv_tmr_reg_checker.sv"
-    if checker.exists():
-        sources.append(checker)
+    sources += iv_runner.checkers("iv_tmr_reg")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources

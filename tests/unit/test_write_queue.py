@@ -21,8 +21,7 @@ def cocotb_tests_run(build_name):
 
 def write_queue_sources():
     sources = [RTL / "iv_pkg.sv", RTL / "iv_tmr_reg.sv", RTL / "iv_write_queue.sv"]
-    if (RTL / "sva" / "iv_write_queue_checker.sv").exists():
-        sources.append(RTL / "sva" / "iv_write_queue_checker.sv")
+    sources += iv_runner.checkers("iv_write_queue")
     for path in sources:
         assert path.exists(), f"missing source {path}"
     return sources
