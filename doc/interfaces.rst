@@ -93,13 +93,25 @@ iv_cmd_fifo #(FIFO_DEPTH)
   ``output fifo_sched_head_valid_o``, ``output cmd_t fifo_sched_head_o``
   (decoded), ``output fifo_sched_head_ecc_err_o`` (uncorrectable in either
   half), ``input sched_fifo_pop_i``, ``input sched_fifo_flush_i``,
+  ``output fifo_fe_corrected_o`` (registered pulse, once per head entry
+  whose correctable error was corrected: at its write-back, or at its pop
+  when it leaves first; not for an uncorrectable or flushed entry),
   ``output tmr_mismatch_o``. Payload as two codewords (bits 63:0 and
-  127:64); read and write pointers and count in ``iv_tmr_reg``. Push while
-  full and pop while empty are ignored (and asserted against).
+  127:64) in the slot array and, for the head entry, in a head register that
+  the corrector decodes directly (loaded from the push or from the entry
+  behind the head; a corrected head is written back into it); read and write
+  pointers, the one-hot read slot and the count in ``iv_tmr_reg``. Push
+  while full and pop while empty are ignored (and asserted against).
 
 iv_group_checker #(CHANNELS, NREG)
+  Pick: ``input cmd_t fifo_chk_head_i [CHANNELS]`` (the corrected FIFO
+  heads, the nets the scheduler gets), ``input sched_chk_pick_valid_i``,
+  ``input [CHANNELS-1:0] sched_chk_pick_onehot_i`` (the scheduler's start
+  pick, one-hot, zero without a pick: the head it registers as next cycle's
+  candidate; the checker decodes every head in this cycle, selects the
+  picked decode by the one-hot and registers it beside the candidate).
   Candidate: ``input sched_chk_valid_i``, ``input [2:0] sched_chk_chan_i``,
-  ``input cmd_t sched_chk_cmd_i``, ``input sched_chk_ecc_err_i``.
+  ``input sched_chk_ecc_err_i``.
   Active commands: ``input [CHANNELS-1:0] sched_chk_active_i``,
   ``input [CHANNELS-1:0] sched_chk_reserved_i`` (channels holding a
   reservation older than the candidate's), ``input cmd_ranges_t
@@ -127,7 +139,9 @@ iv_scheduler #(CHANNELS, NREG, SLICE)
   fifo_sched_head_i [CHANNELS]``, ``input [CHANNELS-1:0]
   fifo_sched_head_ecc_err_i``, ``output [CHANNELS-1:0] sched_fifo_pop_o``,
   ``output [CHANNELS-1:0] sched_fifo_flush_o``.
-  Checker: the candidate and active-range ports above, mirrored.
+  Checker: the pick (``output sched_chk_pick_valid_o``, ``output
+  [CHANNELS-1:0] sched_chk_pick_onehot_o``), candidate and active-range
+  ports above, mirrored; the checker takes the FIFO heads from the FIFOs.
   Sequencer: ``output sched_seq_ctx_valid_o``, ``output slice_ctx_t
   sched_seq_ctx_o``, ``input seq_sched_ctx_ready_i``, ``input
   seq_sched_rpt_valid_i``, ``input slice_rpt_t seq_sched_rpt_i``,
@@ -242,7 +256,8 @@ iv_frontend #(CHANNELS, NREG, SLICE, FIFO_DEPTH, SCRUB_INTERVAL)
   ``wb_err_o``, ``wb_stall_o``.
   FIFOs: ``output [CHANNELS-1:0] fe_fifo_push_o``, ``output cmd_t
   fe_fifo_cmd_o``, ``input [CHANNELS-1:0] fifo_fe_full_i``, ``input [3:0]
-  fifo_fe_level_i [CHANNELS]``.
+  fifo_fe_level_i [CHANNELS]``, ``input [CHANNELS-1:0]
+  fifo_fe_corrected_i`` (counted in FIFO_CORR, up to CHANNELS a cycle).
   Scheduler: ``fe_sched_resume_o``, ``fe_sched_flush_o``,
   ``fe_sched_clear_flags_o`` (``[CHANNELS-1:0]`` pulses), ``sched_fe_status_i
   [CHANNELS]``, ``sched_fe_done_i``, ``sched_fe_error_i``, ``sched_fe_flag_i``.

@@ -190,8 +190,8 @@ The group checker evaluates one candidate a cycle, rules in this order; the
 first that fails decides.
 
 1. CMD_ECC: the FIFO entry holds an uncorrectable error.
-2. ILLEGAL: opcode not listed, a reserved field non-zero, sf set on AXPY,
-   GATHER or SCATTER, or an opcode whose unit is not built.
+2. ILLEGAL: opcode not listed, a reserved field non-zero, or sf set on AXPY,
+   GATHER or SCATTER.
 3. RANGE: a used range whose tail is at or past NREG, or whose head plus
    length needs more than 13 bits (count large enough to wrap). A zero count
    has no ranges and passes 3 to 5.
@@ -236,8 +236,8 @@ uncorrectable gather or scatter read               index, source or merge word: 
                                                    (scatter)
 correctable error, any pool read                   corrected, written back by the fix queue, counted
 correctable error in a FIFO entry                  corrected when the entry reaches the head, written
-                                                   back into its slot in the next cycle (unless popped
-                                                   or flushed), counted once in FIFO_CORR
+                                                   back into the FIFO's head register in the next cycle
+                                                   (unless popped or flushed), counted once in FIFO_CORR
 TMR disagreement                                   voted away, repaired next cycle, counted
 Wishbone: SEL not all ones, unmapped or            ERR_O, no side effect
 misaligned address, write to a read-only
@@ -411,6 +411,34 @@ once per 40,000 cycles. An element-wise command with distinct sources has R
 ceil((3R+9)/64) = 13 scrub slots fall inside it and the fixed overhead of
 about 9 cycles fits.
 
+Timing at 75 MHz
+----------------
+
+Register-to-register paths keep at least 2.7 ns of setup slack at the slow
+corner (20 % of the period, left for wires and placement), measured by
+``make synth``. The long paths of the first synthesis were cut as follows;
+none of the cuts adds a cycle to a command (the latency targets were measured
+before and after: element-wise R = 256 stayed at 789 to 790 cycles).
+
+============================  ==============================================  ======
+path                          cut                                             cycles
+============================  ==============================================  ======
+datapath EX1: channel field   fields and operand selects registered in DEC    0
+select, operand select, SIMD  from the response tag the pool carries beside
+multiply                      the correction (its ``_dec`` tag)
+dot product sum into the      one carry-save sum of the four lane products    0
+encoder                       and the accumulator, one carry chain
+CMD_HI push decode into the   slot write enables from the pointer flops;      0
+FIFO payload enables          encoders feed only the data inputs
+FIFO head into the start      a head register per FIFO, decoded directly     0
+check                         (no slot select in front of the corrector),
+                              loaded from the push or from the entry behind
+                              the head; every head decoded in parallel and
+                              the pick's one-hot selecting the decode; tails
+                              decoded in the pick cycle, compares in the
+                              check cycle
+============================  ==============================================  ======
+
 Pool port
 ---------
 
@@ -471,10 +499,16 @@ issued, whether the channel is in the sequencer, error code, tag and count,
 sticky flags. Round-robin pointers are TMR registers too.
 
 * Start arbitration: one candidate a cycle, round-robin over channels in
-  state WAITING whose FIFO head is valid; the candidate is registered, then
-  the group checker decides in the next cycle: START (state ACTIVE, decoded
-  fields and ranges saved; a zero count retires at once), REJECT (retire with
-  the code, halt) or WAIT.
+  state WAITING whose FIFO head is valid. In the *pick* cycle the scheduler
+  registers the candidate's channel and the group checker registers its
+  decode of the picked head (operation class, ILLEGAL, the three group tails
+  with their carry and overflow bits, in TMR); in the *check* cycle the
+  checker compares the registered tails with NREG, the windows and the other
+  channels' ranges and decides: START (state ACTIVE, decoded fields and
+  ranges saved; a zero count retires at once), REJECT (retire with the code,
+  halt) or WAIT. A channel under check is not picked again, and nothing can
+  pop or flush a picked channel's FIFO before its check, so the registered
+  decode is never stale.
 * Slices: round-robin over ACTIVE channels that are not in the sequencer and
   have steps left. The sequencer holds the current context and one preloaded
   next context. A slice is SLICE steps, cut short when the command's steps are
@@ -632,7 +666,13 @@ forwarded), writes (one per write unit). Alone on the engine with the
 scrubber running, a gather or scatter takes at most S + ceil(S /
 SCRUB_INTERVAL) + 24 cycles from the CMD_HI acknowledge to DONE: the port
 idles at most 24 cycles in the whole command (start, the first index
-response, the last write's pipeline, status).
+response, the last write's pipeline, status). The scrub term counts one slot
+per SCRUB_INTERVAL slots of the command, while the scrubber takes one per
+SCRUB_INTERVAL cycles of its whole length; the difference, about S /
+SCRUB_INTERVAL^2, comes out of the 24 cycles. At the defaults it is at most
+one or two slots; at SCRUB_INTERVAL = 16 it reaches about 20 for the longest
+commands (int8 scatter with random indices, S near 4,800), and that case
+misses the bound by a few cycles (a known issue).
 
 All control state of the unit (context, walk position, index buffer, budget,
 request register, run and window tags, credits, descriptor and response
@@ -670,7 +710,8 @@ pool word, two bits            uncorrectable: a command operand aborts the comma
                                the fault IRQ, a pool window read gets ERR_O. Never written
                                back; the next write of the word (command or bus) replaces it.
 FIFO entry, one bit per half   corrected when the entry reaches the head, written back into
-                               its slot, executed as pushed; FIFO_CORR counts the entry once.
+                               the FIFO's head register, executed as pushed; FIFO_CORR counts the
+                               entry once.
 FIFO entry half, two bits      CMD_ECC: the command is rejected, nothing is written, the
                                channel halts; RESUME or FLUSH continue.
 TMR register, one copy         outvoted at once, every copy reloaded from the vote (or the next
