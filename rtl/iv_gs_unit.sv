@@ -684,7 +684,7 @@ module iv_gs_unit
   logic                s_poison_act;
   logic                s_chunk_act;
   logic                s_flush_act;
-  logic                s_c0;
+  logic                s_chunk_ends_run;
   logic                s_commit;
   logic                s_run_commit;
   logic                s_full;
@@ -712,8 +712,8 @@ module iv_gs_unit
   // entry) once every started register is walked at the slice's end.
   assign s_flush_act = !head_valid && slice_over && front_idle &&
       (walk_q.ref_valid || walk_q.pend_any);
-  assign s_c0 = s_chunk_act && need_pos && walk_q.ref_valid;
-  assign s_run_commit = s_c0 || s_close_act || (s_flush_act && walk_q.ref_valid);
+  assign s_chunk_ends_run = s_chunk_act && need_pos && walk_q.ref_valid;
+  assign s_run_commit = s_chunk_ends_run || s_close_act || (s_flush_act && walk_q.ref_valid);
   assign s_commit = s_poison_act || s_run_commit || s_flush_act;
   assign s_full = (walk_q.run_hit == '1);
 
@@ -773,7 +773,7 @@ module iv_gs_unit
   // on a lane wins.
   always_comb begin
     s_buf_next = run_buf_q;
-    s_hit_next = s_c0 ? '0 : walk_q.run_hit;
+    s_hit_next = s_chunk_ends_run ? '0 : walk_q.run_hit;
     for (int unsigned elem = 0; elem < IdxPerWord; elem++) begin
       if (in_chunk[elem] && idx_head.in_range[elem]) begin
         if (ctx_q.ew16) begin
@@ -904,9 +904,9 @@ module iv_gs_unit
       walk_d.ref_valid  = cw_valid;
       walk_d.ref_addr   = cw_addr;
       walk_d.run_hit    = s_hit_next;
-      walk_d.unit_first = s_c0 ? cur_elem : walk_q.unit_first;
+      walk_d.unit_first = s_chunk_ends_run ? cur_elem : walk_q.unit_first;
       walk_d.pend_any   = 1'b1;
-      walk_d.pend_oor   = (s_c0 ? 1'b0 : walk_q.pend_oor) || chunk_oor;
+      walk_d.pend_oor   = (s_chunk_ends_run ? 1'b0 : walk_q.pend_oor) || chunk_oor;
       idx_pop           = entry_done;
       src_pop           = entry_done && idx_head.reg_last_word;
       if (s_first_of_reg && walk_q.reg_open) begin
