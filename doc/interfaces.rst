@@ -103,6 +103,19 @@ iv_cmd_fifo #(FIFO_DEPTH)
   pointers, the one-hot read slot and the count in ``iv_tmr_reg``. Push
   while full and pop while empty are ignored (and asserted against).
 
+Head contract (FIFO to scheduler and group checker)
+  ``fifo_sched_head_o`` carries the head register's raw data bits, not
+  corrected ones, so that no corrector sits on the start decision path.
+  ``output fifo_sched_head_dirty_o``: the head register's syndrome is
+  non-zero in either half (combinational from the head register). A dirty
+  head cancels every start decision of that cycle that could depend on it
+  (its own pick and check, and any check that compares against its ranges);
+  the FIFO corrects a correctable head register in place, so the next cycle
+  decides on clean bits. ``fifo_sched_head_ecc_err_o``: uncorrectable in
+  either half (CMD_ECC). The head is always loaded corrected from the
+  command store. The scheduler takes ``input [CHANNELS-1:0]
+  fifo_sched_head_dirty_i``.
+
 iv_group_checker #(CHANNELS, NREG)
   Pick: ``input cmd_t fifo_chk_head_i [CHANNELS]`` (the corrected FIFO
   heads, the nets the scheduler gets), ``input sched_chk_pick_valid_i``,
@@ -148,9 +161,11 @@ iv_scheduler #(CHANNELS, NREG, SLICE)
   ``output [CHANNELS-1:0] sched_seq_abort_o`` (level while ABORTING).
   Datapath: ``output cmd_info_t sched_dp_info_o [CHANNELS]`` (active
   command of each channel, also to iv_gs_unit), ``input dp_sched_abort_valid_i``, ``input [2:0]
-  dp_sched_abort_chan_i``, ``input gs_sched_abort_valid_i``, ``input [2:0]
-  gs_sched_abort_chan_i`` (both may pulse in one cycle, for different
-  channels).
+  dp_sched_abort_chan_i``, ``input err_e dp_sched_abort_code_i``,
+  ``input gs_sched_abort_valid_i``, ``input [2:0] gs_sched_abort_chan_i``,
+  ``input err_e gs_sched_abort_code_i`` (both may pulse in one cycle, for
+  different channels; the code is UNCORRECTABLE, GS_PARITY or ACC_ECC and is
+  saved with the abort and reported when the marker entry retires).
   Write queue: ``input wq_sched_retire_valid_i``, ``input [2:0]
   wq_sched_retire_chan_i``, ``input wq_sched_retire_aborted_i``,
   ``input wq_sched_write_valid_i``, ``input [2:0] wq_sched_write_chan_i``,
@@ -277,3 +292,20 @@ Top
 iron_vector #(CHANNELS = 8, NREG = 512, VLEN = 64, SLICE = 16, FIFO_DEPTH = 4, SCRUB_INTERVAL = 64)
   ``clk_i``, ``rst_ni``, the Wishbone ports above, ``irq_o[CHANNELS-1:0]``,
   ``irq_fault_o``. Instantiates ``iv_reset_sync`` and every unit.
+
+Error reporting added with the protected data stores
+====================================================
+
+============================  =====================================================
+port                          meaning
+============================  =====================================================
+``gs_sched_abort_code_o``     iv_gs_unit: ``err_e`` with ``gs_sched_abort_valid_o``
+``gs_fe_parity_err_o``        iv_gs_unit: one pulse per queue entry found with a
+                              parity error (to GS_PARITY)
+``dp_sched_abort_code_o``     iv_lane_dp: ``err_e`` with ``dp_sched_abort_valid_o``
+``dp_fe_acc_corr_o``          iv_lane_dp: one pulse per corrected accumulator word
+``dp_fe_acc_uncorr_o``        iv_lane_dp: one pulse per uncorrectable accumulator word
+``gs_fe_parity_err_i``,       iv_frontend: counted in GS_PARITY and DATA_ECC
+``dp_fe_acc_corr_i``,
+``dp_fe_acc_uncorr_i``
+============================  =====================================================

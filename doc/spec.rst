@@ -234,6 +234,13 @@ uncorrectable gather or scatter read               index, source or merge word: 
                                                    no write from the write unit that needs it on;
                                                    WRITTEN counts registers (gather) or elements
                                                    (scatter)
+parity error in a gather/scatter queue entry       as an uncorrectable gather or scatter read: no write
+                                                   from the write unit that holds it on; GS_PARITY;
+                                                   ERROR IRQ; channel halts; counted in GS_PARITY
+uncorrectable partial accumulator (DOT)            the command is aborted before its one write;
+                                                   ACC_ECC; ERROR IRQ; channel halts; counted in
+                                                   DATA_ECC
+correctable error in a partial accumulator         corrected on use, counted in DATA_ECC
 correctable error, any pool read                   corrected, written back by the fix queue, counted
 correctable error in a FIFO entry                  corrected when the entry reaches the head, written
                                                    back into the FIFO's head register in the next cycle
@@ -321,6 +328,10 @@ offset  register           type  fields
 0x60    INIT_STATUS        RO    [0] DONE (pool zeroized)
 0x68    FIFO_CORR          RO    [31:0] command FIFO entries corrected at the head
                                  (one per entry with a correctable error in either half)
+0x70    GS_PARITY          RO    [31:0] gather/scatter queue entries with a parity
+                                 error (each aborts its command)
+0x78    DATA_ECC           RO    [31:0] corrected partial accumulator words; [63:32]
+                                 uncorrectable ones
 ======  =================  ====  ======================================================
 
 Counters saturate at all ones. Source codes in ECC_LAST: 0 init, 1 fix,

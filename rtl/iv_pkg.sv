@@ -117,7 +117,9 @@ package iv_pkg;
     ERR_WINDOW        = 4'd3,
     ERR_OVERLAP       = 4'd4,
     ERR_UNCORRECTABLE = 4'd5,
-    ERR_CMD_ECC       = 4'd6
+    ERR_CMD_ECC       = 4'd6,
+    ERR_GS_PARITY     = 4'd7,  // parity error in a gather/scatter queue entry
+    ERR_ACC_ECC       = 4'd8   // uncorrectable partial dot-product accumulator
   } err_e;
 
   typedef enum logic [2:0] {
