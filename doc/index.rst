@@ -8,3 +8,4 @@ iron-vector documentation
    interfaces
    gather_scatter
    verification
+   sram_edac

@@ -1,0 +1,425 @@
+=================================================
+sram_edac: EDAC controller for the external SRAM
+=================================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1. Overview
+===========
+
+``sram_edac`` is a companion block of iron-vector for the same payload: a
+controller for the payload's external asynchronous SRAM, with a (39,32) Hsiao
+SECDED code on every word, a posted write buffer, atomic read-modify-write for
+partial writes, a background scrubber, an error log, diagnostics for software
+that tests its own EDAC handling, and two write-protected ranges. It is usable
+alone: its own top level, file lists, bound checkers, tests and flow settings.
+It shares only two primitives with the engine, the TMR register
+(``iv_tmr_reg``) and the reset synchronizer (``iv_reset_sync``), which its
+file list names directly.
+
+One clock ``clk_i`` (75 MHz, 13.33 ns), one active-low reset ``rst_ni``
+(asserted asynchronously, released through ``iv_reset_sync``). The pads are
+outside the block: data and check bits have separate out, in and
+output-enable ports, every output comes from a flop and every input is
+captured in a flop before any logic uses it.
+
+::
+
+      memory port (WB B4 pipelined, 32-bit, SEL)      register port (WB B4 pipelined, 32-bit)
+                    |                                               |
+        +-----------v------------+                   +--------------v-------------+
+        | sram_edac_mem_port     |                   | sram_edac_regs             |
+        | decode, protection,    |<------------------| timing, control (TMR),     |
+        | in-order request queue |   config          | log, diagnostics, IRQs     |
+        | (posted write buffer)  |                   +--------------^-------------+
+        +-----------+------------+                                  | events
+                    | next operation                                |
+        +-----------v------------+     +----------------------+     |
+        | sram_edac_seq (TMR FSM)|<----| sram_edac_scrub      |     |
+        | pin sequencing, ECC,   |     | interval, range, pass|     |
+        | write-back, RMW merge  |-----+----------------------+-----+
+        +-----------+------------+
+                    | flopped pins          captured inputs
+                    v                              ^
+      sram_addr_o, sram_ce_n_o[BANKS], sram_oe_n_o, sram_we_n_o,
+      sram_dq_o/_i/_oe_o (32), sram_cb_o/_i/_oe_o (7)
+
+2. Parameters
+=============
+
+==========  =======  ==========  ==============================================
+parameter   default  supported   meaning
+==========  =======  ==========  ==============================================
+ADDR_W      19       10 to 24    word address bits of one bank (pins)
+BANKS       2        1 to 4      banks, one chip select each
+WBUF_DEPTH  2        1 to 4      entries of the in-order request queue, which is
+                                 also the posted write buffer
+==========  =======  ==========  ==============================================
+
+An unsupported value stops elaboration with ``$error``. The memory port's word
+address is ``{bank[1:0], word[ADDR_W-1:0]}`` (ADDR_W + 2 bits for every
+BANKS); an address whose bank field is BANKS or more is unmapped.
+
+3. Ports
+========
+
+================================  ======  ==========================================
+port                              dir     meaning
+================================  ======  ==========================================
+``clk_i``, ``rst_ni``             in      clock; asynchronous active-low reset
+``mem_cyc_i``, ``mem_stb_i``,     in      memory port, Wishbone B4 pipelined slave;
+``mem_we_i``,                             ``mem_adr_i`` is a word address
+``mem_adr_i[ADDR_W+1:0]``,                (ADDR_W + 2 bits)
+``mem_dat_i[31:0]``,
+``mem_sel_i[3:0]``
+``mem_dat_o[31:0]``,              out     read data, responses, stall
+``mem_ack_o``, ``mem_err_o``,
+``mem_stall_o``
+``reg_cyc_i``, ``reg_stb_i``,     in      register port, Wishbone B4 pipelined
+``reg_we_i``, ``reg_adr_i[7:0]``,         slave; byte address, 32-bit registers
+``reg_dat_i[31:0]``,
+``reg_sel_i[3:0]``
+``reg_dat_o[31:0]``,              out
+``reg_ack_o``, ``reg_err_o``,
+``reg_stall_o``
+``sram_addr_o[ADDR_W-1:0]``       out     SRAM word address
+``sram_ce_n_o[BANKS-1:0]``        out     chip select per bank, active low
+``sram_oe_n_o``, ``sram_we_n_o``  out     output enable, write enable, active low
+``sram_dq_o[31:0]``,              out     data to the pads and its output enable
+``sram_dq_oe_o``
+``sram_dq_i[31:0]``               in      data from the pads
+``sram_cb_o[6:0]``,               out     check bits to the pads, output enable
+``sram_cb_oe_o``
+``sram_cb_i[6:0]``                in      check bits from the pads
+``irq_corr_o``                    out     correctable-error interrupt
+``irq_uncorr_o``                  out     uncorrectable-error and violation interrupt
+================================  ======  ==========================================
+
+During reset every pin output is inactive: all chip selects, ``oe_n`` and
+``we_n`` high, both output enables low, address and data zero.
+
+4. The code
+===========
+
+Hsiao (39,32): codeword bits 31:0 are data, 38:32 the seven check bits. Data
+bit i has the parity-check column ``SeHsiaoColumns[i]`` (``sram_edac_pkg``):
+the first 32 weight-3 values of seven bits in ascending order (7, 11, 13, 14,
+19, ...); check bit j has the column 1 << j. ``check[j]`` is the XOR of the data
+bits whose column has bit j set. The syndrome is the stored check bits XOR
+the check bits recomputed from the stored data: zero is clean, a value equal
+to a column corrects that bit (data or check), any other value is
+uncorrectable (every double error, since each column has odd weight). The
+all-zero word is a codeword. Power-up contents of the SRAM are not:
+software writes the memory before it reads or scrubs it.
+
+5. Operations
+=============
+
+Memory port
+-----------
+
+Requests are accepted when ``CYC & STB & !STALL`` and answered in request
+order, exactly one ACK or ERR each. Accepted requests enter the *request
+queue* (WBUF_DEPTH entries) and reach the pins in bus order; ``mem_stall_o``
+is high while the queue is full. Decode at acceptance:
+
+===========================================  ===============================================
+request                                      handling
+===========================================  ===============================================
+bank field >= BANKS                          ERR_O, nothing queued for the pins
+write inside an enabled protected range      ERR_O, nothing written; logged in WP_LOG and
+                                             WP_LAST, IRQ_STATUS.WPROT
+read (any SEL)                               whole word read, corrected, returned
+write, SEL = 0xF                             posted: queued, ACK at once (below)
+write, SEL = 0x0                             ACK, nothing written
+write, other SEL                             read-modify-write: not posted; ACK (or ERR)
+                                             once the write is done
+===========================================  ===============================================
+
+A *posted write* is acknowledged in the cycle after its acceptance when no
+earlier request in the queue is still unanswered (responses stay in order);
+otherwise in the cycle after the earlier response. Its write reaches the pins
+later, in order. A read behind buffered writes waits until they have reached
+the pins, so a read of a buffered address always returns the buffered data
+from the SRAM and the pins see the bus order.
+
+Read. The word is read, decoded and corrected. Clean: ACK with the data.
+Correctable: ACK with the corrected data; the error is counted and logged and,
+with ``CTRL.WB_EN`` (reset 1), the corrected codeword is written back as the
+very next pin operation (before any other queued write reaches the pins, so
+a stale correction can never overwrite newer data). Uncorrectable: counted,
+logged, ``IRQ_STATUS.UNCORR`` set, no write-back; with ``CTRL.UNCORR_ERR``
+(reset 1) the bus gets ERR_O, without it ACK with the raw data bits as read.
+
+Read-modify-write (partial SEL). Atomic: read, decode, merge the selected
+bytes into the corrected word, re-encode, write, then answer. A correctable
+read is counted and logged (source RMW) and the merged word carries the
+correction. If the read is uncorrectable nothing is written, the error is
+counted and logged, ``IRQ_STATUS.UNCORR`` is set and the bus gets ERR_O
+whatever ``CTRL.UNCORR_ERR`` says.
+
+Error policy
+------------
+
+======================  ==================  ========================  ================  =========
+event                   bus response        pins                      log, counter      IRQ
+======================  ==================  ========================  ================  =========
+read, clean             ACK, data           read                      --                --
+read, correctable       ACK, corrected      read, write-back if WB_EN CORR_CNT, log     CORR
+read, uncorrectable     ERR (UNCORR_ERR=1)  read                      UNCORR_CNT, log   UNCORR
+                        or ACK, raw data
+RMW, correctable        ACK                 read, merged write        CORR_CNT, log     CORR
+RMW, uncorrectable      ERR                 read only                 UNCORR_CNT, log   UNCORR
+scrub, correctable      --                  read, write-back if WB_EN CORR_CNT, log     CORR
+scrub, uncorrectable    --                  read only                 UNCORR_CNT, log   UNCORR
+write in a protected    ERR                 none                      WP_LOG, WP_LAST   WPROT
+range
+unmapped bank           ERR                 none                      --                --
+======================  ==================  ========================  ================  =========
+
+Scrubber
+--------
+
+With ``CTRL.SCRUB_EN`` (reset 0: the SRAM powers up with random contents)
+the scrubber reads one word every ``SCRUB_INTERVAL`` cycles, walking
+``SCRUB_START`` to ``SCRUB_END`` (word addresses with the bank field,
+inclusive) and wrapping; each wrap completes a pass and increments
+``SCRUB_PASSES``. The interval is counted from when a read falls due, not
+from when it is served. A due scrub read is served at the next operation
+boundary, ahead of queued bus requests: it waits for at most the one pin
+operation in progress. Its correctable result is written back at once (with
+WB_EN) exactly as for a bus read. Bus requests therefore yield to at most one
+scrub operation per interval, and the scrubber yields to the bus otherwise.
+
+With the pin-operation lengths of section 6 (``T_RD``, ``T_WR``, ``T_RMW``,
+``T_SCRUB``), at full bus load:
+
+- a bus request is delayed by the scrubber by at most ``T_SCRUB`` cycles per
+  ``SCRUB_INTERVAL``;
+- a due scrub read starts within ``W = T_RMW + TA_RW + TA_BANK + 2`` cycles of
+  falling due (the operation in progress, the turnarounds, and two cycles to
+  register the due request and the decision);
+- with ``SCRUB_INTERVAL >= W + T_SCRUB``, a read never falls due before the
+  previous one is done, so a range of N words is scrubbed within
+  ``(N - 1) x SCRUB_INTERVAL + W + T_SCRUB`` cycles of its first read falling
+  due, at most ``N x SCRUB_INTERVAL``. (At the minimum timing, N = 64 and
+  SCRUB_INTERVAL = 32: at most 2,016 + 7 + 5 = 2,028 cycles.)
+
+``SCRUB_INTERVAL`` accepts 16 to 65,535 (reset 4,096); smaller values get
+ERR_O. Changes of the range take effect at the next wrap; the next address
+reads back in SCRUB_STATUS.
+
+Write protection
+----------------
+
+Two ranges, ``WPn_START`` to ``WPn_END`` (word addresses with the bank field,
+inclusive), each enabled by ``WP_CTRL.ENn`` (reset 0). A write (posted or
+partial) whose address falls inside an enabled range gets ERR_O, writes
+nothing and is logged. Reads are not protected.
+
+Diagnostics
+-----------
+
+- *One-shot XOR mask.* Writing ``DIAG_CTRL.XOR_ARM`` arms it; the next bus
+  write to reach the pins (posted or RMW; not a write-back or scrub write)
+  stores ``data XOR DIAG_XOR_DATA`` and ``check XOR DIAG_XOR_CB``, then
+  XOR_ARM clears. Software plants single or double errors this way.
+- *Check-bit override.* ``DIAG_CTRL.OVR_ARM``: the next bus write stores
+  ``DIAG_CB_OVR`` as its check bits instead of the computed ones (the XOR
+  mask, if also armed, applies after it), then OVR_ARM clears.
+- *Raw readback.* ``DIAG_LAST_CB`` holds the check bits captured from the pins
+  by the last bus read or RMW read, and that read's syndrome.
+
+Reset in operation
+------------------
+
+Reset clears the request queue and all state. Posted writes that have not
+reached the pins are lost although they were acknowledged; a write whose
+strobe is cut by reset may leave that one word undefined. Software that
+resets the controller treats posted writes as lost.
+
+6. Pin timing
+=============
+
+The timing registers count clock cycles and reset to their slowest values.
+A pin operation is one of: read, write, read-modify-write, scrub read (with
+its write-back). Every pin output changes only at a clock edge; the address
+and chip select change only when neither strobe is low; ``oe_n`` and
+``we_n`` are never low together; two chip selects are never low together;
+``sram_dq_oe_o``/``sram_cb_oe_o`` are high only from a write's setup to the
+end of its hold, never while ``oe_n`` is low.
+
+==========  ========  =====  ======  ==================================================
+field       register  range  reset   meaning
+==========  ========  =====  ======  ==================================================
+SETUP       TIMING    1-7    7       cycles address and chip select lead the strobe
+RDWAIT      TIMING    0-15   15      read wait states: ``oe_n`` low for 1 + RDWAIT
+WRWIDTH     TIMING    1-15   15      ``we_n`` low for WRWIDTH cycles
+HOLD        TIMING    0-7    7       cycles address, chip select (and write data)
+                                     stay after the strobe rises
+TA_RW       TIMING    0-7    7       idle cycles between a read's strobe (plus hold)
+                                     and the next write's data drive
+TA_BANK     TIMING    0-7    7       idle cycles, all chip selects high, between
+                                     operations on different banks
+==========  ========  =====  ======  ==================================================
+
+A write of SETUP = 0 or WRWIDTH = 0 gets ERR_O and changes nothing. New values
+apply from the next pin operation.
+
+Read (SETUP = 2, RDWAIT = 1, HOLD = 1); the data is captured at the clock edge
+that ends the last strobe cycle::
+
+   clk      _|^|_|^|_|^|_|^|_|^|_|^|_
+   addr     ==X=A=====================X==
+   ce_n[b]  ^^\_______________________/^^
+   oe_n     ^^^^^^^^^^\_________/^^^^^^^^
+   dq_i     ------------<  D  >---------
+            |<-SETUP->|<-1+RDW->|<HOLD>|
+                               ^ capture
+
+Write (SETUP = 1, WRWIDTH = 2, HOLD = 1); data and check bits are driven from
+the start of setup to the end of hold, so they are stable for SETUP + WRWIDTH
+cycles before ``we_n`` rises and HOLD cycles after it::
+
+   clk      _|^|_|^|_|^|_|^|_|^|_
+   addr     ==X=A=============X==
+   ce_n[b]  ^^\_______________/^^
+   we_n     ^^^^^^\_______/^^^^^^
+   dq_oe    __/^^^^^^^^^^^^^^^\__
+   dq_o     ==X=D=============X==
+            |SET|<-WRWIDTH->|HOLD|
+
+Turnarounds: after a read, TA_RW idle cycles (nothing driven, ``oe_n`` high)
+before a write's setup; between operations on different banks, TA_BANK
+cycles with every chip select high. Operations on the same bank follow each
+other directly, chip select staying low.
+
+Operation lengths in pin cycles:
+
+=============  ====================================================
+``T_RD``       SETUP + 1 + RDWAIT + HOLD
+``T_WR``       SETUP + WRWIDTH + HOLD
+``T_RMW``      T_RD + 1 (decode and merge) + TA_RW + T_WR
+``T_SCRUB``    T_RMW (a scrub read with its write-back)
+=============  ====================================================
+
+Performance
+-----------
+
+*Wait states* are the cycles a read spends above the minimum setting
+(SETUP = 1, RDWAIT = 0, HOLD = 0): ``(SETUP - 1) + RDWAIT + HOLD``. The *read
+time* is a read's acceptance-to-ACK latency. With the controller idle and no
+scrub read due:
+
+=============================================  ===================  ===========================
+figure                                         target               design
+=============================================  ===================  ===========================
+read: acceptance to ACK                        5 + wait states      3 + SETUP + RDWAIT
+                                                                    (4 at the minimum)
+back-to-back reads in one bank                 one per              one per T_RD
+                                               2 + wait states      = 2 + wait states
+posted write: acceptance to ACK (room in the   1                    1
+queue, no earlier response pending)
+partial write: acceptance to ACK               2 x (read time) + 2  T_RD + 1 + TA_RW + T_WR + 1
+                                                                    (6 at the minimum)
+=============================================  ===================  ===========================
+
+The partial-write figure holds whenever ``2 HOLD + WRWIDTH + TA_RW <= 5 +
+RDWAIT``, which covers the minimum setting and the settings the tests sweep;
+at slower write strobes than reads it does not (the reset setting takes 68
+cycles against 52), because the target counts two reads where the operation
+is one read and one write.
+
+The read path: at the clock edge that accepts a read into an idle
+controller, the pin address and chip-select flops load it, so setup is the
+cycle after acceptance; the last strobe
+cycle's edge captures the pads; the next cycle decodes and corrects into the
+response flops. A read queued behind another starts its setup in the cycle
+after the previous strobe (plus hold) ends: the decode of the previous read
+overlaps it. If that decode asks for a write-back, the started setup is
+abandoned (no strobe has begun) and the write-back goes first.
+
+7. Register map
+===============
+
+32-bit registers at byte offsets; ``reg_sel_i`` must be 0xF. An unmapped
+offset, a write to a read-only register, a partial SEL or an out-of-range
+field value gets ERR_O and changes nothing.
+
+======  ================  ====  =========================================================
+offset  register          type  fields
+======  ================  ====  =========================================================
+0x00    ID                RO    0x53454443 ("SEDC")
+0x04    PARAMS            RO    [4:0] ADDR_W; [10:8] BANKS; [14:12] WBUF_DEPTH;
+                                [31:16] version 0x0100
+0x08    CTRL              RW    [0] WB_EN (reset 1); [1] UNCORR_ERR (reset 1);
+                                [2] SCRUB_EN (reset 0)
+0x0C    TIMING            RW    [2:0] SETUP; [7:4] RDWAIT; [11:8] WRWIDTH; [14:12] HOLD;
+                                [18:16] TA_RW; [22:20] TA_BANK (resets in section 6)
+0x10    SCRUB_INTERVAL    RW    [15:0] cycles, 16 to 65,535, reset 4,096
+0x14    SCRUB_START       RW    [ADDR_W+1:0] first word, reset 0
+0x18    SCRUB_END         RW    [ADDR_W+1:0] last word, reset BANKS x 2^ADDR_W - 1
+0x1C    SCRUB_STATUS      RO    [ADDR_W+1:0] next word to scrub
+0x20    SCRUB_PASSES      RO    [31:0] completed passes (saturating)
+0x24    ERR_COUNT         RO    [15:0] correctable; [31:16] uncorrectable (each
+                                saturating at 0xFFFF)
+0x28    FIRST_ERR_ADDR    RO    [ADDR_W+1:0] word address of the first error
+0x2C    FIRST_ERR_INFO    RO    [6:0] syndrome; [9:8] source (0 bus read, 1 RMW,
+                                2 scrub); [12] uncorrectable; [31] valid
+0x30    LAST_ERR_ADDR     RO    as FIRST_ERR_ADDR, for the latest error
+0x34    LAST_ERR_INFO     RO    as FIRST_ERR_INFO
+0x38    LOG_STATUS        RO    sticky: [0] CORR seen; [1] UNCORR seen; [2] WPROT seen;
+                                [3] a counter saturated
+0x3C    LOG_CLEAR         WO    [0] 1 clears ERR_COUNT, FIRST/LAST, LOG_STATUS, WP_LOG,
+                                WP_LAST; reads 0
+0x40    IRQ_STATUS        W1C   [0] CORR; [1] UNCORR; [2] WPROT
+0x44    IRQ_ENABLE        RW    same bits; reset 0x6
+0x48    DIAG_CTRL         RW    [0] XOR_ARM; [1] OVR_ARM: writing 1 arms, 0 disarms;
+                                hardware clears each when applied
+0x4C    DIAG_XOR_DATA     RW    [31:0] data mask
+0x50    DIAG_XOR_CB       RW    [6:0] check-bit mask
+0x54    DIAG_CB_OVR       RW    [6:0] check bits stored by the next bus write
+0x58    DIAG_LAST_CB      RO    [6:0] raw check bits of the last bus or RMW read;
+                                [14:8] its syndrome
+0x5C    WP_CTRL           RW    [0] EN0; [1] EN1
+0x60    WP0_START         RW    [ADDR_W+1:0]
+0x64    WP0_END           RW    [ADDR_W+1:0]
+0x68    WP1_START         RW    [ADDR_W+1:0]
+0x6C    WP1_END           RW    [ADDR_W+1:0]
+0x70    WP_LOG            RO    [15:0] refused writes (saturating)
+0x74    WP_LAST           RO    [ADDR_W+1:0] address of the last refused write
+0x78    TMR_MISMATCH      RO    [31:0] cycles with a voter disagreement (saturating)
+======  ================  ====  =========================================================
+
+``irq_corr_o`` = IRQ_STATUS.CORR & IRQ_ENABLE.CORR; ``irq_uncorr_o`` =
+(IRQ_STATUS & IRQ_ENABLE)[2:1] ORed. Both are flops. FIRST_ERR holds the first
+error since reset or LOG_CLEAR, LAST_ERR the latest; an error in the cycle of
+a LOG_CLEAR write is logged after the clear. Register writes take effect in
+the cycle after their ACK; register reads answer in the cycle after
+acceptance.
+
+8. Fault tolerance
+==================
+
+The timing and enable configuration (TIMING, CTRL, SCRUB_INTERVAL, the scrub
+and protection ranges, WP_CTRL) and the pin sequencer's state machine,
+operation register and counters, the request queue's pointers and count, and
+the scrubber's interval counter and address are held in ``iv_tmr_reg``: a
+single upset is voted away and repaired a cycle later, and counted in
+TMR_MISMATCH. Data words (request queue payloads, read data) are protected
+by the code they carry or are transient; the log registers are plain flops.
+
+9. Verification
+===============
+
+Tests (``tests/sram_edac/``) run the block against an asynchronous SRAM model
+(``tests/sram_edac/sram_async_model.sv``) that checks, every cycle: no OE/WE
+overlap, no two chip selects low, the address stable while a strobe is low,
+data stable for the configured setup before and hold after the rising edge
+of ``we_n``, the controller never driving while the SRAM drives (``oe_n`` low
+or within TA_RW cycles after it rises); it has a backdoor that flips stored
+bits. A Python model written from this page predicts every read, ACK/ERR,
+counter, log register and interrupt. Bound checkers in ``rtl/sva/`` watch
+both Wishbone ports and the pins.
