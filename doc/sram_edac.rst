@@ -423,3 +423,181 @@ or within TA_RW cycles after it rises); it has a backdoor that flips stored
 bits. A Python model written from this page predicts every read, ACK/ERR,
 counter, log register and interrupt. Bound checkers in ``rtl/sva/`` watch
 both Wishbone ports and the pins.
+
+10. Internals
+=============
+
+Units
+-----
+
+======================  ===========================================================
+unit                    function
+======================  ===========================================================
+``sram_edac``           top: parameter checks, ``iv_reset_sync``, the four units
+``sram_edac_regs``      register port, configuration (one ``iv_tmr_reg``), error
+                        and protection logs, diagnostics, IRQ status, enables and
+                        output flops, TMR_MISMATCH counter
+``sram_edac_mem_port``  memory port: decode and protection at acceptance, encoder
+                        for write data, request queue (pointers in TMR), response
+                        flops
+``sram_edac_seq``       pin sequencer: state machine, operation register and
+                        timing snapshot (one ``iv_tmr_reg``), capture flops,
+                        decoder, merge and re-encode, diagnostics, pin flops
+``sram_edac_scrub``     interval timer, pending request, next address and range
+                        end (one ``iv_tmr_reg``), pass counter
+``sram_edac_enc/dec``   combinational (39,32) encoder and decoder
+======================  ===========================================================
+
+Interfaces between the units (signals named source_destination_meaning):
+
+======================================  ==============================================
+signal                                  meaning
+======================================  ==============================================
+``regs_seq_timing``, ``regs_seq_ctrl``  voted TIMING and CTRL
+``regs_seq_diag``                       XOR and override arms, masks, override value
+``seq_regs_xor_used``, ``_ovr_used``    a bus write took the arm: clear it
+``regs_scrub_*``                        SCRUB_INTERVAL, SCRUB_START, SCRUB_END
+``regs_mem_wp*``                        WP_CTRL and the two ranges
+``mem_regs_wp_valid``, ``_addr``        a write refused by protection (at acceptance)
+``mem_seq_head_*``                      oldest request not yet at the pins: kind,
+                                        address, codeword, SEL, slot; ``valid``
+``seq_mem_pop``                         the sequencer took the head
+``seq_mem_done_*``                      a read's or RMW's result: slot, ERR, data
+``scrub_seq_req``, ``scrub_seq_addr``   a scrub read is due, and its address
+``seq_scrub_grant``                     the sequencer took it
+``seq_regs_err_*``                      an error to log: address, syndrome, source,
+                                        uncorrectable
+``seq_regs_cb_*``                       raw check bits and syndrome for DIAG_LAST_CB
+``*_tmr_mismatch``                      a voter disagreed this cycle
+======================================  ==============================================
+
+Request queue
+-------------
+
+WBUF_DEPTH slots in a ring. The occupied slots run from ``free_ptr``; of
+them the first ``n_rsp`` are answered and the first ``n_pin`` have gone to
+the pins (or need none). Every accepted request takes a slot, including the
+ones answered at decode (unmapped, protected, SEL = 0), so responses keep
+bus order. Write data is stored as a codeword. The oldest slot frees in the
+cycle in which it is both answered and at the pins, and ``mem_stall_o`` is
+the flop of "all slots occupied" after that cycle's updates.
+
+::
+
+   free_ptr        rsp_ptr           pin_ptr          wr_ptr
+      |  answered     |  unanswered     |  not yet at    |  free
+      v  and at pins  v  (reads, RMW)   v  the pins      v
+
+When no slot waits for the pins, the accepted request falls through to the
+sequencer in its acceptance cycle, which is how the pin address loads at the
+accepting edge. The response unit answers the slot at ``rsp_ptr`` when its
+result is stored, or straight from the sequencer's result in the same cycle,
+or the accepted request itself when nothing earlier is unanswered and it is
+a posted write or a decode refusal. A read's result is stored in its slot if
+an earlier request is still unanswered.
+
+Pin sequencer
+-------------
+
+::
+
+   IDLE --> GAP? --> SETUP --> STROBE --> HOLD? --+--> boundary
+                                                  |
+                      (RMW, scrub read half)      +--> MERGE --> GAP? --> write half
+
+At a boundary (IDLE, the last cycle of an operation, or the parking case
+below) the next operation is, in priority: a bus read's write-back, a parked
+operation, a due scrub read, the queue head. Each operation takes a snapshot
+of TIMING when it starts, so a register write applies from the next pin
+operation. The pin flops load the decode of the next state: every pin shows
+the phase of its own cycle.
+
+Turnaround: before an access the sequencer inserts
+``max(TA_BANK if the bank changes, TA_RW if a read strobe is followed by a
+write)`` idle cycles, less the idle cycles already spent since the last
+operation (counted up to 7). Chip selects are all high in every gap cycle
+and when idle; between operations without a gap on the same bank they stay
+low. The merge cycle of a read-modify-write does not count towards its
+TA_RW.
+
+Read-modify-write and scrub reads share one shape: read, merge cycle
+(decode from the capture flops, merge and re-encode for RMW, log), then the
+write half: always for a correctable or clean RMW, and for a scrub read only
+when it is correctable and WB_EN is set (``T_SCRUB`` is the bound; a clean
+scrub read takes T_RD + 1). A bus read decodes in the cycle after its
+capture. If that decode asks for a write-back and the next operation has
+already begun (HOLD = 0: it is in its first gap or setup cycle, no strobe),
+the operation register keeps it (*parked*) and the write-back runs first.
+
+TMR registers
+-------------
+
+=============================  =====  ============================================
+register (unit)                bits   contents
+=============================  =====  ============================================
+``u_regs.u_cfg_tmr``           167    CTRL, TIMING fields, SCRUB_INTERVAL,
+                                      SCRUB_START/END, WP_CTRL, WP0/WP1 ranges
+                                      (bits at ADDR_W = 19)
+``u_mem_port.u_queue_tmr``     17     four slot pointers, occupancy, answered
+                                      and at-pins levels
+``u_seq.u_state_tmr``          90     phase, count, timing snapshot, operation
+                                      kind, address, slot, SEL, write-back,
+                                      parked and write-half flags, last bank,
+                                      last strobe a read, idle count,
+                                      write-back request, decode address and slot
+``u_scrub.u_state_tmr``        59     interval timer, pending, next address,
+                                      range end
+=============================  =====  ============================================
+
+All four reload every cycle (the configuration from the vote unless written),
+so a single upset is outvoted at once and repaired in the next cycle.
+Plain flops: request queue payloads and the sequencer's codewords (each
+carries its code), the capture flops, the log, diagnostics and IRQ
+registers, and the pin and response flops, which reload from voted state
+every cycle: an upset in one of those lasts one cycle. An upset of the
+``we_n`` or a chip-select flop can therefore strobe one cycle at the SRAM.
+
+Choices this page leaves open
+-----------------------------
+
+- Register writes load at the accepting edge: a read accepted in the next
+  cycle returns the new value; the sequencer, scrubber and interrupt outputs
+  act on it from the cycle after the ACK. Reserved bits are ignored and read
+  0; a byte address with bits 1:0 not zero is unmapped.
+- SCRUB_START and SCRUB_END refuse (ERR_O) a value whose bank field is BANKS
+  or more, so the scrubber walks mapped words only.
+- While SCRUB_EN is 0 and no read is pending, the scrubber follows SCRUB_START
+  and SCRUB_END, so enabling starts a pass at SCRUB_START and the first read
+  falls due SCRUB_INTERVAL cycles later. With SCRUB_START above SCRUB_END
+  every read wraps (reads SCRUB_START only).
+- The unmapped check comes first: an unmapped write inside a protected range
+  gets ERR_O without a WP_LOG entry. A write with SEL = 0 inside an enabled
+  range is refused and logged like any write.
+- LOG_STATUS.3 is set when an increment takes ERR_COUNT's CORR or UNCORR
+  field or WP_LOG to 0xFFFF.
+- ``mem_dat_o`` is zero on write ACKs and on ERR_O. Requests still outstanding
+  when CYC falls are answered all the same (Wishbone B4 has the master keep
+  CYC until the last response).
+- The diagnostic arms are taken by a posted write when it leaves the queue
+  for the pins and by a read-modify-write in its merge cycle; a DIAG_CTRL
+  write in the same cycle as a use wins.
+- Interrupt outputs are flops of ``IRQ_STATUS & IRQ_ENABLE``: they follow the
+  status by one cycle.
+
+What was run
+------------
+
+Verilator lint (``-Wall``) and slang (``-Werror``) of the simulation file list
+at the default parameters and at (BANKS, WBUF_DEPTH, ADDR_W) = (1, 1, 19),
+(3, 3, 10) and (4, 4, 24); the Yosys elaboration check; a smoke bench with a
+behavioural SRAM (reads, posted, partial and refused writes, single and
+double errors with write-back, diagnostics, protection, scrubbing, random
+traffic with planted upsets, and the performance figures of section 6 over
+twelve timing settings) with the bound checkers on. The tests of section 9
+are separate.
+
+Stock-flow synthesis and floorplan (``make synth-edac``, default parameters):
+10,001 cells, 1,657 flops (999 in the four TMR registers, all three copies
+kept), 163,000 um2 before the floorplan; slow-corner setup slack 6.82 ns
+register to register and 3.91 ns from a port (memory-port inputs through the
+fall-through head into the sequencer's state), with ideal wires.

@@ -17,14 +17,14 @@ CLASSES = [
 ]
 
 
-def main(file_list, build_dir):
+def main(file_list, build_dir, top="iron_vector"):
     root = Path(__file__).resolve().parents[1]
     build = Path(build_dir)
     build.mkdir(parents=True, exist_ok=True)
     blackboxes = " ".join(str(p) for p in sorted((root / "flow" / "blackbox").glob("*.v")))
     script = (
-        f"read_slang {blackboxes} -f {root / file_list} --top iron_vector\n"
-        "hierarchy -check -top iron_vector\n"
+        f"read_slang {blackboxes} -f {root / file_list} --top {top}\n"
+        f"hierarchy -check -top {top}\n"
         "proc\n"
         "flatten\n"
         "opt_clean\n"
@@ -77,4 +77,11 @@ def tmr_copies_kept(root, build, width=8):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2]))
+    # Usage: elab_check.py FILE_LIST BUILD_DIR [--top MODULE] (default iron_vector)
+    args = sys.argv[1:]
+    top = "iron_vector"
+    if "--top" in args:
+        index = args.index("--top")
+        top = args[index + 1]
+        del args[index:index + 2]
+    sys.exit(main(args[0], args[1], top))
