@@ -1,5 +1,6 @@
 # OpenROAD-flow-scripts settings for iron_vector on IHP SG13G2: the pool's two
-# single-port SRAM macros, slow and fast corners, a fixed die around them.
+# single-port SRAM macros and the command store's, slow and fast corners, a
+# fixed die around them.
 # Run from a build folder outside the repository:
 #   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<repository>/flow/config.mk
 
@@ -27,8 +28,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
 # Pool storage: one 512 x 64 macro for data, one 512 x 8 macro for check bits.
+# Command store: one 64 x 64 macro for the data bits of the 64 rows at the
+# defaults (its check bits are flops). The flow's macro placer places all
+# three.
 IV_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-IV_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x8_c3_bm_bist
+IV_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x8_c3_bm_bist \
+            RM_IHPSG13_1P_64x64_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach macro,$(IV_MACROS),$(IV_SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(IV_MACROS),$(IV_SRAM_DIR)/gds/$(macro).gds)
@@ -47,13 +52,20 @@ export REMOVE_ABC_BUFFERS = 1
 # adds them and a Metal5 strap grid over the macros.
 export PDN_TCL = $(IV_ROOT)/flow/pdn.tcl
 
+# Macro halos, 40 um each side (the platform's value, stated here so a change
+# of the platform cannot shrink them): room for the router to reach the
+# macros' pins and for the standard-cell rows to end clear of the macros'
+# Metal4 supply pins and the Metal5 straps over them.
+export MACRO_PLACE_HALO = 40 40
+
 # Setup and hold are checked at both corners: the slow one (1.08 V, 125 C)
 # sets setup, the fast one (1.32 V, -40 C) usually sets hold.
 export CORNERS = slow fast
 
 # Fixed die, sized from the synthesised area: about 1.8 mm2 of standard
 # cells once the flow strips abc's buffers (17,700 flops, half of them TMR
-# copies) plus the two macros and their halos, for about 50% utilisation.
+# copies) plus the macros and their halos, for about 50% utilisation (the
+# command store's 64 x 64 macro, 784 x 64 um, was added without resizing).
 # The core sits 20 um inside the die so the platform's TopMetal power ring
 # fits in between.
 export DIE_AREA = 0 0 2000 2000

@@ -39,7 +39,8 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # tied up to the core grid's TopMetal1 stripes
 ####################################
 define_pdn_grid -name {sram_grid} -voltage_domains {CORE} -macro \
-  -cells {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x8_c3_bm_bist} \
+  -cells {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x8_c3_bm_bist
+  RM_IHPSG13_1P_64x64_c2_bm_bist} \
   -halo {2 2 2 2}
 add_pdn_stripe -grid {sram_grid} -layer {Metal5} -width {2.2} -pitch {15.0} -offset {5.0}
 add_pdn_connect -grid {sram_grid} -layers {Metal4 Metal5}

@@ -10,7 +10,9 @@ rtl/iv_port_arb.sv
 rtl/iv_fix_queue.sv
 rtl/iv_scrubber.sv
 rtl/iv_zeroize.sv
+rtl/iv_store_sram_wrap.sv
 rtl/iv_cmd_fifo.sv
+rtl/iv_cmd_store.sv
 rtl/iv_group_checker.sv
 rtl/iv_scheduler.sv
 rtl/iv_access_seq.sv

@@ -11,7 +11,9 @@ rtl/iv_port_arb.sv
 rtl/iv_fix_queue.sv
 rtl/iv_scrubber.sv
 rtl/iv_zeroize.sv
+rtl/iv_store_sram_wrap.sv
 rtl/iv_cmd_fifo.sv
+rtl/iv_cmd_store.sv
 rtl/iv_group_checker.sv
 rtl/iv_scheduler.sv
 rtl/iv_access_seq.sv
@@ -30,6 +32,7 @@ tests/sram_models/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_256x8_c3_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
 tests/sram_models/RM_IHPSG13_1P_1024x8_c2_bm_bist.sv
+tests/sram_models/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
 rtl/sva/iv_sva_arm.sv
 rtl/sva/iv_tmr_reg_checker.sv
 rtl/sva/iv_pool_checker.sv
@@ -38,6 +41,7 @@ rtl/sva/iv_fix_queue_checker.sv
 rtl/sva/iv_scrubber_checker.sv
 rtl/sva/iv_zeroize_checker.sv
 rtl/sva/iv_cmd_fifo_checker.sv
+rtl/sva/iv_cmd_store_checker.sv
 rtl/sva/iv_group_checker_checker.sv
 rtl/sva/iv_scheduler_checker.sv
 rtl/sva/iv_access_seq_checker.sv

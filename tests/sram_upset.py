@@ -1,4 +1,5 @@
-"""Backdoor access to the pool's stored codewords through the SRAM macro models.
+"""Backdoor access to the stored codewords of the pool and of the command
+store through the SRAM macro models.
 
 Each 72-bit pool word lives in two macros of one iv_sram_wrap instance: bits
 63:0 in ``u_data_macro`` and bits 71:64 in ``u_check_macro`` (found directly
@@ -104,4 +105,50 @@ def flip_bit(wrap, addr, bit):
         data_core.memory[addr].value = Immediate(word & DATA_MASK)
     else:
         check_core.memory[addr].value = Immediate((word >> DATA_BITS) & CHECK_MASK)
+    return word
+
+
+# ---------------------------------------------------------------------------
+# Command store (iv_store_sram_wrap): data bits 63:0 of each row in the
+# ``u_data_macro`` model (inside the wrapper's macro-size block), check bits
+# 71:64 in the wrapper's own flop array ``check_mem_q`` (no written flags:
+# its bits start random, like flops).
+# ---------------------------------------------------------------------------
+def _store_parts(wrap):
+    return _macro(wrap, "u_data_macro").u_core, wrap.check_mem_q
+
+
+def store_depth(wrap):
+    """Number of rows of the command store behind `wrap`."""
+    return len(wrap.check_mem_q)
+
+
+def store_read_word(wrap, row):
+    """Stored 72-bit codeword {check, data} of a command store row, or None if
+    a data bit was never written or holds X."""
+    data_core, check_array = _store_parts(wrap)
+    if _element(data_core.written[row].value) != DATA_MASK:
+        return None
+    data = _element(data_core.memory[row].value)
+    check = _element(check_array[row].value)
+    if data is None or check is None:
+        return None
+    return (check << DATA_BITS) | data
+
+
+def store_flip_bit(wrap, row, bit):
+    """Invert codeword bit `bit` (0..63 in the data macro, 64..71 in the check
+    flops) of a command store row, as a single-event upset would. Returns the
+    new word."""
+    if not 0 <= bit < CODE_BITS:
+        raise ValueError(f"codeword bit {bit} is outside 0..{CODE_BITS - 1}")
+    word = store_read_word(wrap, row)
+    if word is None:
+        raise ValueError(f"store row {row} holds unknown bits; write it before flipping")
+    word ^= 1 << bit
+    data_core, check_array = _store_parts(wrap)
+    if bit < DATA_BITS:
+        data_core.memory[row].value = Immediate(word & DATA_MASK)
+    else:
+        check_array[row].value = Immediate((word >> DATA_BITS) & CHECK_MASK)
     return word

@@ -1,9 +1,11 @@
-"""cocotb tests of iv_cmd_fifo: full, empty, level and head against a Python
-queue under random push, pop and flush; ignored push when full and pop when
-empty; single-bit upsets in stored payload corrected, double-bit detected;
-the head entry held in a head register beside the payload array, a corrected
-head written back into the head register, except when popped or flushed;
-every corrected entry reported once on fifo_fe_corrected_o, a cycle later."""
+"""cocotb tests of the command FIFOs and their shared command store
+(cmd_store_bench: CHANNELS iv_cmd_fifo beside one iv_cmd_store) against
+Python queues: level, full, head valid and head contents under random push,
+pop and flush on every channel; a push to an empty FIFO is the head in the
+next cycle; refill latency alone and behind push-buffer writes; the busy
+flag after every store push; single-bit upsets in the store corrected on
+refill and counted once per entry, double-bit ones raising head_ecc_err;
+head-register upsets flagged dirty for one cycle and corrected in place."""
 import random
 from collections import deque
 
@@ -12,20 +14,22 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+import sram_upset
 from model import hsiao
 
 CLOCK_NS = 10
-MAX_CYCLES = 40000
+MAX_CYCLES = 60000
 CMD_BITS = 128
 HALF_BITS = 64
 CODE_BITS = 72
-# Payload storage, named from the RTL's declarations only to inject upsets:
-# one 72-bit codeword per array slot for command bits 63:0 and one for
-# 127:64, and the head register's two codewords, which hold the head entry.
-STORAGE = {"lo": "payload_lo_q", "hi": "payload_hi_q"}
-HEAD_STORAGE = {"lo": "head_lo_q", "hi": "head_hi_q"}
-# Storage name of the head register among the array slots.
-HEAD = "head"
+HALF_MASK = (1 << HALF_BITS) - 1
+HALVES = ("lo", "hi")
+# Refill latency with the store port free: a pop in cycle t, the next head
+# valid in cycle t + 5 (the specification's command store section).
+REFILL_CYCLES = 5
+# A head that stays invalid longer than this with entries queued is a hang:
+# a refill waits two cycles per store push (store pushes stop when the store
+# is full, a flush makes room again) and two per refill ahead of it.
 
 
 async def watchdog(dut):
@@ -34,30 +38,72 @@ async def watchdog(dut):
     raise AssertionError(f"watchdog: test still running after {MAX_CYCLES} cycles")
 
 
-class FifoBench:
-    """Drives the FIFO at falling edges and checks it against a Python deque."""
+def random_command(rng):
+    return rng.getrandbits(CMD_BITS)
+
+
+def half_data(cmd, half):
+    return (cmd >> (HALF_BITS if half == "hi" else 0)) & HALF_MASK
+
+
+def clean_codeword(cmd, half):
+    return hsiao.encode(half_data(cmd, half))
+
+
+class Entry:
+    """A queued command and the upsets the bench put into its copies."""
+
+    def __init__(self, cmd):
+        self.cmd = cmd
+        # Bits flipped per half in the store copy and in the head register.
+        self.store_flips = {"lo": 0, "hi": 0}
+        self.head_flips = {"lo": 0, "hi": 0}
+        self.refilled = False
+
+    def store_uncorrectable(self):
+        return any(bin(mask).count("1") >= 2 for mask in self.store_flips.values())
+
+    def store_correctable(self):
+        return (not self.store_uncorrectable()
+                and any(bin(mask).count("1") == 1 for mask in self.store_flips.values()))
+
+    def uncorrectable(self):
+        # A double upset stored goes into the head register as it is.
+        return self.store_uncorrectable() or any(
+            bin(mask).count("1") >= 2 for mask in self.head_flips.values())
+
+
+class StoreBench:
+    """Drives the bench in the clock's low phase and checks it every cycle."""
 
     def __init__(self, dut):
         self.dut = dut
+        self.channels = int(dut.CHANNELS.value)
         self.depth = int(dut.FIFO_DEPTH.value)
-        self.queue = deque()
-        # Entries with an uncorrectable upset: only their error flag is checked.
-        self.corrupt = set()
-        # Entries holding a corrected single-bit upset.
-        self.flipped = set()
-        # Bits flipped in each queued entry, per half: the bench's own record
-        # of its upsets, from which the correction reports are predicted.
-        self.upsets = {}
-        self.expect_corrected = 0
-        self.expected_reports = 0
-        self.observed_reports = 0
+        self.slots = self.depth
+        self.refill_bound = REFILL_CYCLES + 4 * self.channels * self.depth + 2 * self.channels
+        self.queues = [deque() for _ in range(self.channels)]
+        self.wrap = dut.u_store.u_wrap
+        self.expected_reports = [0] * self.channels
+        self.observed_reports = [0] * self.channels
+        self.expect_busy = False
+        self.invalid_run = [0] * self.channels
+        self.pop_cycle = [None] * self.channels
+        self.refill_latencies = []
+        self.cycle_count = 0
+        self.honour_busy = True
+        # Requests of the coming edge, set by drive().
+        self.push = None
+        self.pops = set()
+        self.flushes = set()
+        self.observed = {}
+        # The last requests, logged when a check fails.
+        self.history = deque(maxlen=24)
 
     async def start(self):
         dut = self.dut
-        # Reset is asserted before the first evaluation, so no edge of the
-        # random initial state is ever seen out of reset.
         dut.rst_ni.value = Immediate(0)
-        self.idle()
+        self.apply()
         await Timer(1, unit="ns")
         Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(watchdog(dut))
@@ -65,682 +111,451 @@ class FifoBench:
             await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         await FallingEdge(dut.clk_i)
-        cocotb.start_soon(self.count_reports())
-        await self.check()
-
-    async def count_reports(self):
-        """Count the correction reports, once per cycle (the output is a flop)."""
-        while True:
-            await FallingEdge(self.dut.clk_i)
-            self.observed_reports += int(self.dut.fifo_fe_corrected_o.value)
-
-    def idle(self):
-        self.dut.fe_fifo_push_i.value = 0
-        self.dut.fe_fifo_cmd_i.value = 0
-        self.dut.sched_fifo_pop_i.value = 0
-        self.dut.sched_fifo_flush_i.value = 0
-
-    async def check(self):
-        """Compare every output with the model (call at a falling edge)."""
-        await ReadOnly()
-        self.compare()
-
-    def compare(self):
-        """Compare every output with the model (in a read-only phase)."""
-        dut = self.dut
-        level = len(self.queue)
-        got_level = int(dut.fifo_fe_level_o.value)
-        assert got_level == level, f"level {got_level}, expected {level}"
-        assert int(dut.fifo_fe_full_o.value) == (level == self.depth), (
-            f"full {int(dut.fifo_fe_full_o.value)} at level {level} of {self.depth}")
-        assert int(dut.fifo_sched_head_valid_o.value) == (level > 0), (
-            f"head_valid {int(dut.fifo_sched_head_valid_o.value)} at level {level}")
-        if level:
-            corrupt = self.queue[0] in self.corrupt
-            got_err = int(dut.fifo_sched_head_ecc_err_o.value)
-            assert got_err == int(corrupt), (
-                f"head_ecc_err {got_err}, expected {int(corrupt)}"
-                + (" (double-bit upset in the head)" if corrupt else ""))
-            if not corrupt:
-                got_head = int(dut.fifo_sched_head_o.value)
-                assert got_head == self.queue[0], (
-                    f"head {got_head:#034x}, expected {self.queue[0]:#034x}")
-        assert int(dut.tmr_mismatch_o.value) == 0, "TMR mismatch without an upset"
-        got = int(dut.fifo_fe_corrected_o.value)
-        assert got == self.expect_corrected, (
-            f"fifo_fe_corrected_o {got}, expected {self.expect_corrected}")
-
-    async def cycle(self, push=None, pop=False, flush=False):
-        """One clock: apply the requests, update the model, check the outputs."""
-        dut = self.dut
-        await self.idle_clock()  # leave the read-only phase of the last check
-        self.idle()
-        if push is not None:
-            dut.fe_fifo_push_i.value = 1
-            dut.fe_fifo_cmd_i.value = push
-        dut.sched_fifo_pop_i.value = int(pop)
-        dut.sched_fifo_flush_i.value = int(flush)
-        await RisingEdge(dut.clk_i)
-        self.clock_model(push, pop, flush)
-        await FallingEdge(dut.clk_i)
-        self.idle()
-        await self.check()
-
-    async def idle_clock(self):
-        """Wait for the next falling edge; the rising edge before it had no
-        requests, but a corrected head was still written back and reported."""
-        await FallingEdge(self.dut.clk_i)
-        self.clock_model(None, False, False)
-
-    def clock_model(self, push, pop, flush):
-        """Update the model for one clock edge with these requests."""
-        # A head with single-bit upsets only is corrected: reported in the next
-        # cycle unless flushed, and written back (its single-bit halves clean
-        # again) unless popped or flushed.
-        self.expect_corrected = 0
-        if self.queue:
-            masks = self.upsets.get(self.queue[0], {})
-            weights = [bin(mask).count("1") for mask in masks.values()]
-            correctable = any(weight == 1 for weight in weights)
-            uncorrectable = any(weight >= 2 for weight in weights)
-            if not flush:
-                self.expect_corrected = int(correctable and not uncorrectable)
-                self.expected_reports += self.expect_corrected
-                if not pop:
-                    for half in masks:
-                        if bin(masks[half]).count("1") == 1:
-                            masks[half] = 0
-        if flush:
-            # The entries go; a push accepted in the flush cycle (the FIFO was
-            # not full) is kept as the only entry.
-            full_before = len(self.queue) == self.depth
-            self.upsets.clear()
-            self.corrupt.clear()
-            self.flipped.clear()
-            self.queue.clear()
-            if push is not None and not full_before:
-                self.queue.append(push)
-        else:
-            full_before = len(self.queue) == self.depth
-            if pop and self.queue:
-                popped = self.queue.popleft()
-                self.corrupt.discard(popped)
-                self.flipped.discard(popped)
-                self.upsets.pop(popped, None)
-            if push is not None and not full_before:
-                self.queue.append(push)
-
-    async def writable(self):
-        """From a read-only phase after a falling edge to a point still in the
-        clock's low phase where upsets and requests can be applied."""
         await Timer(1, unit="ns")
 
-    async def step(self, push=None, pop=False, flush=False, upsets=()):
-        """One clock with no idle clock before it. Call in the low phase of the
-        clock outside a read-only phase (after writable() or step()): apply the
-        upsets (slot, half, bit positions) and requests, check the outputs
-        before the edge, clock, update the model and check again after the
-        falling edge; returns in the low phase, ready for the next step."""
+    # -- reading the outputs -------------------------------------------------
+    def bit(self, signal, chan):
+        return (int(signal.value) >> chan) & 1
+
+    def observe(self):
+        """Sample every output (in a read-only phase) into self.observed."""
         dut = self.dut
-        for slot, half, bit_positions in upsets:
-            self.flip(slot, half, bit_positions)
-        self.idle()
-        if push is not None:
-            dut.fe_fifo_push_i.value = 1
-            dut.fe_fifo_cmd_i.value = push
-        dut.sched_fifo_pop_i.value = int(pop)
-        dut.sched_fifo_flush_i.value = int(flush)
-        await ReadOnly()
-        self.compare()
-        await RisingEdge(dut.clk_i)
-        self.clock_model(push, pop, flush)
-        await FallingEdge(dut.clk_i)
-        self.idle()
-        await ReadOnly()
-        self.compare()
-        await self.writable()
+        levels = int(dut.fifo_fe_level_o.value)
+        heads = int(dut.fifo_sched_head_o.value)
+        fixed = int(dut.fifo_sched_head_fixed_o.value)
+        self.observed = {
+            "valid": int(dut.fifo_sched_head_valid_o.value),
+            "dirty": int(dut.fifo_sched_head_dirty_o.value),
+            "ecc_err": int(dut.fifo_sched_head_ecc_err_o.value),
+            "full": int(dut.fifo_fe_full_o.value),
+            "corrected": int(dut.fifo_fe_corrected_o.value),
+            "busy": int(dut.store_fe_busy_o.value),
+            "level": [(levels >> (4 * chan)) & 0xF for chan in range(self.channels)],
+            "head": [(heads >> (128 * chan)) & ((1 << 128) - 1) for chan in range(self.channels)],
+            "fixed": [(fixed >> (128 * chan)) & ((1 << 128) - 1) for chan in range(self.channels)],
+        }
 
-    def slot_of(self, position):
-        """Storage holding queue entry `position`: the head register for the
-        head, the array slot of an entry behind it."""
-        return HEAD if position == 0 else self.array_slot_of(position)
+    def valid(self, chan):
+        return (self.observed["valid"] >> chan) & 1
 
-    def array_slot_of(self, position):
-        """Array slot holding queue entry `position`, found by its contents
-        (the head's array copy is not read again once the head register has it)."""
-        # An entry may already hold an upset: match within two bits (random
-        # 64-bit halves are much further apart than that).
-        wanted = self.queue[position] & ((1 << HALF_BITS) - 1)
-        slots = [slot for slot in range(self.depth)
-                 if bin((int(self.dut.payload_lo_q[slot].value) ^ wanted)
-                        & ((1 << HALF_BITS) - 1)).count("1") <= 2]
-        assert len(slots) == 1, (
-            f"entry {position} found in slots {slots}; queue "
-            + " ".join(f"{entry & ((1 << HALF_BITS) - 1):#x}" for entry in self.queue) + "; storage "
-            + " ".join(f"{int(self.dut.payload_lo_q[slot].value):#x}" for slot in range(self.depth)))
-        return slots[0]
-
-    def handle(self, slot, half):
-        """Signal of one half of an array slot or of the head register."""
-        if slot == HEAD:
-            return getattr(self.dut, HEAD_STORAGE[half])
-        return getattr(self.dut, STORAGE[half])[slot]
-
-    def stored(self, slot, half):
-        """72-bit codeword held in one half of a storage slot (or the head register)."""
-        return int(self.handle(slot, half).value)
-
-    def assert_storage_clean(self, skip=()):
-        """Every queued entry's storage (the head register for the head)
-        holds the Hsiao encoding of its halves (entries in `skip` are left out)."""
-        for position, entry in enumerate(self.queue):
-            if entry in skip:
+    def compare(self):
+        obs = self.observed
+        assert int(self.dut.tmr_mismatch_o.value) == 0, "TMR mismatch without an upset"
+        # Busy exactly in the cycle after a store push.
+        assert obs["busy"] == int(self.expect_busy), (
+            f"busy {obs['busy']}, expected {int(self.expect_busy)} (one cycle after a store push)")
+        for chan in range(self.channels):
+            queue = self.queues[chan]
+            level = len(queue)
+            assert obs["level"][chan] == level, (
+                f"channel {chan}: level {obs['level'][chan]}, expected {level}")
+            assert (obs["full"] >> chan) & 1 == int(level == self.depth), f"channel {chan}: full"
+            self.observed_reports[chan] += (obs["corrected"] >> chan) & 1
+            if not self.valid(chan):
+                self.invalid_run[chan] = self.invalid_run[chan] + 1 if level else 0
+                assert self.invalid_run[chan] <= self.refill_bound, (
+                    f"channel {chan}: head invalid for {self.invalid_run[chan]} cycles at level {level}")
                 continue
-            slot = self.slot_of(position)
-            for half in ("lo", "hi"):
-                got = self.stored(slot, half)
-                want = clean_codeword(entry, half)
-                assert got == want, (
-                    f"entry {position} (slot {slot}) {half} half stores {got:#020x}, "
-                    f"expected the encoding {want:#020x} (bits {got ^ want:#x} differ)")
+            self.invalid_run[chan] = 0
+            assert level, f"channel {chan}: head valid with an empty queue"
+            if self.pop_cycle[chan] is not None:
+                self.refill_latencies.append(self.cycle_count - self.pop_cycle[chan])
+                self.pop_cycle[chan] = None
+            entry = queue[0]
+            if not entry.refilled:
+                # First cycle as the head: an entry corrected on its way in
+                # from the store was counted at the refill's last edge.
+                entry.refilled = True
+                self.expected_reports[chan] += int(entry.store_correctable())
+            err = (obs["ecc_err"] >> chan) & 1
+            dirty = (obs["dirty"] >> chan) & 1
+            assert err == int(entry.uncorrectable()), (
+                f"channel {chan}: head_ecc_err {err}, expected {int(entry.uncorrectable())}")
+            head_dirty = entry.store_uncorrectable() or any(entry.head_flips.values())
+            assert dirty == int(head_dirty), (
+                f"channel {chan}: dirty {dirty}, expected {int(head_dirty)}")
+            if not err:
+                assert obs["fixed"][chan] == entry.cmd, (
+                    f"channel {chan}: corrected head {obs['fixed'][chan]:#034x}, "
+                    f"expected {entry.cmd:#034x}")
+            if not dirty:
+                assert obs["head"][chan] == entry.cmd, (
+                    f"channel {chan}: raw head {obs['head'][chan]:#034x}, expected {entry.cmd:#034x}")
 
-    def entry_in_slot(self, slot):
-        """The queued entry stored in `slot`, or None for a free slot and for
-        the head's array copy (the head register holds the head)."""
-        if slot == HEAD and not self.queue:
-            return None
-        stored = {half: self.stored(slot, half) & ((1 << HALF_BITS) - 1) for half in ("lo", "hi")}
-        for entry in (self.queue[0],) if slot == HEAD else list(self.queue)[1:]:
-            distance = sum(bin(stored[half] ^ half_data(entry, half)).count("1")
-                           for half in ("lo", "hi"))
-            # Upsets change a few bits; another random entry differs in about 64.
-            if distance <= 4:
-                return entry
-        return None
+    # -- driving -------------------------------------------------------------
+    def head_free(self, chan):
+        """The head register takes a push on this channel at the coming edge."""
+        level = len(self.queues[chan])
+        popping = chan in self.pops and self.valid(chan) and chan not in self.flushes
+        return chan in self.flushes or level == 0 or (level == 1 and popping)
 
-    def flip(self, slot, half, bit_positions):
-        entry = self.entry_in_slot(slot)
-        handle = self.handle(slot, half)
+    def can_push(self, chan):
+        if len(self.queues[chan]) >= self.depth:
+            return False
+        return self.head_free(chan) or not (self.honour_busy and self.observed["busy"])
+
+    def apply(self):
+        dut = self.dut
+        push_bits = 0
+        if self.push is not None:
+            push_bits = 1 << self.push[0]
+            dut.fe_fifo_cmd_i.value = self.push[1]
+        else:
+            dut.fe_fifo_cmd_i.value = 0
+        dut.fe_fifo_push_i.value = push_bits
+        dut.sched_fifo_pop_i.value = sum(1 << chan for chan in self.pops)
+        dut.sched_fifo_flush_i.value = sum(1 << chan for chan in self.flushes)
+
+    def clock_model(self):
+        """Update the queues for the edge that takes the applied requests."""
+        obs = self.observed
+        busy = obs["busy"]
+        store_push = False
+        for chan in range(self.channels):
+            queue = self.queues[chan]
+            flush = chan in self.flushes
+            pop = chan in self.pops and self.valid(chan) and not flush
+            pushed = self.push is not None and self.push[0] == chan
+            free = self.head_free(chan)
+            full_before = len(queue) >= self.depth
+            accepted = pushed and not full_before and (free or not busy)
+            head = queue[0] if queue else None
+            # A valid correctable head is reported at the next cycle (written
+            # back unless popped), unless flushed.
+            if head is not None and self.valid(chan) and not flush:
+                if not head.uncorrectable() and any(head.head_flips.values()):
+                    self.expected_reports[chan] += 1
+                    if not pop:
+                        head.head_flips = {"lo": 0, "hi": 0}
+            if flush:
+                queue.clear()
+                self.pop_cycle[chan] = None
+            elif pop:
+                queue.popleft()
+                if queue:
+                    self.pop_cycle[chan] = self.cycle_count
+            if accepted:
+                queue.append(Entry(self.push[1]))
+                store_push = store_push or not free
+        self.expect_busy = store_push
+
+    async def cycle(self, push=None, pops=(), flushes=(), upsets=()):
+        """One clock. Call in the low phase outside a read-only phase: apply
+        the upsets, observe and check the outputs, apply the requests (the
+        push given as (channel, command), dropped if the FIFO cannot take it
+        now), clock, and return in the next low phase."""
+        for upset in upsets:
+            upset()
+        await ReadOnly()
+        self.observe()
+        try:
+            self.compare()
+        except AssertionError:
+            for line in self.history:
+                self.dut._log.error(line)
+            raise
+        await Timer(1, unit="ns")
+        self.pops = {chan for chan in pops if self.valid(chan)}
+        self.flushes = set(flushes)
+        self.push = push if push is not None and self.can_push(push[0]) else None
+        self.apply()
+        self.history.append(
+            f"cycle {self.cycle_count}: push {self.push and (self.push[0], hex(self.push[1]))} "
+            f"pops {sorted(self.pops)} flushes {sorted(self.flushes)} busy {self.observed['busy']} "
+            f"valid {self.observed['valid']:#x} levels {self.observed['level']}")
+        await RisingEdge(self.dut.clk_i)
+        self.clock_model()
+        self.cycle_count += 1
+        self.push = None
+        self.pops = set()
+        self.flushes = set()
+        await FallingEdge(self.dut.clk_i)
+        self.apply()
+        await Timer(1, unit="ns")
+
+    async def idle(self, cycles=1):
+        for _ in range(cycles):
+            await self.cycle()
+
+    async def settle(self):
+        """Idle until every queued channel has a valid head and the store
+        has written everything (its port is free)."""
+        for _ in range(self.refill_bound):
+            await ReadOnly()
+            self.observe()
+            ready = all(self.valid(chan) or not self.queues[chan] for chan in range(self.channels))
+            if ready and not self.observed["busy"] and int(self.dut.u_store.buf_write.value) == 0:
+                await Timer(1, unit="ns")
+                return
+            await Timer(1, unit="ns")
+            await self.cycle()
+        raise AssertionError("the FIFOs did not settle")
+
+    async def final_check(self):
+        await self.idle(2)
+        assert self.observed_reports == self.expected_reports, (
+            f"correction reports {self.observed_reports}, expected {self.expected_reports}")
+
+    # -- storage access --------------------------------------------------------
+    def lo_row(self, chan, slot):
+        return (chan * self.slots + slot) * 2
+
+    def store_row(self, chan, position, half):
+        """Store row holding one half of queue entry `position` (>= 1),
+        found by its contents among the channel's slots."""
+        entry = self.queues[chan][position]
+        wanted = half_data(entry.cmd, half)
+        rows = []
+        for slot in range(self.slots):
+            row = self.lo_row(chan, slot) + (half == "hi")
+            word = sram_upset.store_read_word(self.wrap, row)
+            if word is not None and bin((word & HALF_MASK) ^ wanted).count("1") <= 2:
+                rows.append(row)
+        assert len(rows) == 1, f"channel {chan} entry {position} {half} found in rows {rows}"
+        return rows[0]
+
+    def flip_store(self, chan, position, half, bits):
+        row = self.store_row(chan, position, half)
+        for bit in bits:
+            sram_upset.store_flip_bit(self.wrap, row, bit)
+            self.queues[chan][position].store_flips[half] ^= 1 << bit
+
+    def head_handle(self, chan, half):
+        fifo = self.dut.gen_chan[chan].u_fifo
+        return fifo.head_lo_q if half == "lo" else fifo.head_hi_q
+
+    def flip_head(self, chan, half, bits):
+        handle = self.head_handle(chan, half)
         word = int(handle.value)
-        for position in bit_positions:
-            word ^= 1 << position
-        handle.value = word
-        if entry is not None:
-            masks = self.upsets.setdefault(entry, {"lo": 0, "hi": 0})
-            masks[half] ^= bit_mask(bit_positions)
+        for bit in bits:
+            word ^= 1 << bit
+            self.queues[chan][0].head_flips[half] ^= 1 << bit
+        handle.value = Immediate(word)
+
+    def assert_head_clean(self, chan):
+        entry = self.queues[chan][0]
+        for half in HALVES:
+            got = int(self.head_handle(chan, half).value)
+            want = clean_codeword(entry.cmd, half)
+            assert got == want, (
+                f"channel {chan} head register {half} holds {got:#020x}, expected {want:#020x}")
 
 
-def random_command(rng):
-    return rng.getrandbits(CMD_BITS)
-
-
-def half_data(entry, half):
-    """Command bits 63:0 (lo) or 127:64 (hi) of an entry."""
-    shift = HALF_BITS if half == "hi" else 0
-    return (entry >> shift) & ((1 << HALF_BITS) - 1)
-
-
-def clean_codeword(entry, half):
-    """Hsiao codeword that one half of an entry is stored as, from the model."""
-    return hsiao.encode(half_data(entry, half))
-
-
-def other_half(half):
-    return "hi" if half == "lo" else "lo"
-
-
-def bit_mask(bit_positions):
-    mask = 0
-    for position in bit_positions:
-        mask |= 1 << position
-    return mask
+async def fill(bench, rng, chans, level):
+    """Push fresh commands round the channels until each holds `level`."""
+    while any(len(bench.queues[chan]) < level for chan in chans):
+        for chan in chans:
+            if len(bench.queues[chan]) < level:
+                await bench.cycle(push=(chan, random_command(rng)))
+    await bench.settle()
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
 async def random_traffic(dut):
-    """Random legal push, pop and flush (the front end never pushes a full
-    FIFO, the scheduler never pops an empty one) against a Python queue."""
-    bench = FifoBench(dut)
+    """Random push, pop and flush on every channel, pushes back to back where
+    the busy flag allows; levels, heads and refills checked every cycle."""
+    bench = StoreBench(dut)
     await bench.start()
     rng = random.Random(10 + bench.depth)
-    seen_full = 0
-    seen_both = 0
-    for step in range(6000):
-        phase = (step // 500) % 3  # fill-biased, drain-biased, balanced
-        push_rate, pop_rate = [(0.8, 0.3), (0.3, 0.8), (0.5, 0.5)][phase]
-        flush = rng.random() < 0.02
-        level = len(bench.queue)
-        push = random_command(rng) if (not flush and level < bench.depth
-                                       and rng.random() < push_rate) else None
-        pop = (not flush) and level > 0 and rng.random() < pop_rate
-        seen_both += push is not None and pop
-        await bench.cycle(push=push, pop=pop, flush=flush)
-        seen_full += len(bench.queue) == bench.depth
-    assert seen_full > 50, "random traffic hardly reached a full FIFO"
-    assert seen_both > 50, "random traffic hardly pushed and popped together"
+    pushes = 0
+    for _ in range(6000):
+        push = None
+        if rng.random() < 0.7:
+            push = (rng.randrange(bench.channels), random_command(rng))
+        pops = [chan for chan in range(bench.channels) if rng.random() < 0.12]
+        flushes = [chan for chan in range(bench.channels) if rng.random() < 0.005]
+        await bench.cycle(push=push, pops=pops, flushes=flushes)
+        pushes += bench.expect_busy
+    await bench.settle()
+    await bench.final_check()
+    assert pushes > 500, f"only {pushes} pushes into the store"
+    assert len(bench.refill_latencies) > 200, f"only {len(bench.refill_latencies)} refills"
+    assert min(bench.refill_latencies) == REFILL_CYCLES, (
+        f"fastest refill {min(bench.refill_latencies)} cycles, expected {REFILL_CYCLES}")
+    assert max(bench.refill_latencies) > REFILL_CYCLES, "no refill waited for the push buffer"
+    dut._log.info(f"refill latencies: min {min(bench.refill_latencies)}, "
+                  f"max {max(bench.refill_latencies)}")
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def push_full_pop_empty_ignored(dut):
-    """A push into a full FIFO and a pop of an empty one change nothing."""
-    bench = FifoBench(dut)
+async def push_to_empty_and_refill_latency(dut):
+    """A push to an empty FIFO is the head in the next cycle; a refill with
+    the port free takes REFILL_CYCLES; a store push in the pop cycle delays
+    it by its two writes; a flush at any point of a refill leaves only the
+    push of the flush cycle (if any), and later heads are intact."""
+    bench = StoreBench(dut)
     await bench.start()
     rng = random.Random(20 + bench.depth)
-    for _ in range(40):
-        for _ in range(rng.randrange(1, 4)):
-            await bench.cycle(pop=True)  # empty: ignored
-        while len(bench.queue) < bench.depth:
-            await bench.cycle(push=random_command(rng))
-        for _ in range(rng.randrange(1, 4)):
-            await bench.cycle(push=random_command(rng))  # full: ignored
-        while bench.queue:
-            await bench.cycle(pop=True)
+    for chan in range(bench.channels):
+        await bench.cycle(push=(chan, random_command(rng)))
+        await ReadOnly()
+        bench.observe()
+        assert bench.valid(chan), f"channel {chan}: pushed head not valid in the next cycle"
+        await Timer(1, unit="ns")
+    other = {chan: (chan + 1) % bench.channels for chan in range(bench.channels)}
+    for round_index in range(20 * bench.channels):
+        chan = round_index % bench.channels
+        await fill(bench, rng, [chan], 2)
+        await fill(bench, rng, [other[chan]], 1)
+        collide = round_index % 3 == 1 and bench.channels > 1
+        start = bench.cycle_count
+        push = (other[chan], random_command(rng)) if collide else None
+        await bench.cycle(push=push, pops=[chan])
+        while True:
+            await ReadOnly()
+            bench.observe()
+            await Timer(1, unit="ns")
+            if bench.valid(chan):
+                break
+            await bench.cycle()
+        latency = bench.cycle_count - start
+        want = REFILL_CYCLES + (2 if collide else 0)
+        assert latency == want, f"refill took {latency} cycles, expected {want}"
+        # Flush a refill at every offset, with or without a push in it.
+        await fill(bench, rng, [chan], 2)
+        await bench.cycle(pops=[chan])
+        for _ in range(round_index % (REFILL_CYCLES + 1)):
+            await bench.cycle()
+        kept = random_command(rng) if round_index % 2 else None
+        await bench.cycle(push=(chan, kept) if kept is not None else None, flushes=[chan])
+        assert [entry.cmd for entry in bench.queues[chan]] == ([kept] if kept is not None else [])
+        await bench.cycle(push=(chan, random_command(rng)))
+        await bench.idle(4)
+        while any(bench.queues):
+            await bench.cycle(pops=range(bench.channels))
+        await bench.settle()
+    await bench.final_check()
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def single_bit_flips_corrected(dut):
-    """One flipped bit (data or check) in either half of any stored entry is
-    corrected in the head, without an ECC error, and later entries are intact."""
-    bench = FifoBench(dut)
+async def store_upsets(dut):
+    """Single-bit upsets in the store (data or check bits, one or both halves)
+    are corrected on refill: the head register is loaded clean and FIFO_CORR
+    counts the entry once; a double-bit upset in one half reaches the head
+    register as stored and raises head_ecc_err, not counted."""
+    bench = StoreBench(dut)
     await bench.start()
     rng = random.Random(30 + bench.depth)
-    for round_index in range(150):
-        while len(bench.queue) < bench.depth:
-            await bench.cycle(push=random_command(rng))
-        await bench.idle_clock()
-        for position in range(len(bench.queue)):
-            # An entry takes one upset per half at most: a second would be a
-            # double error.
-            if bench.queue[position] not in bench.flipped and rng.random() < 0.7:
-                bench.flipped.add(bench.queue[position])
-                slot = bench.slot_of(position)
-                halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
-                for half in halves:
-                    bench.flip(slot, half, [rng.randrange(CODE_BITS)])
-        await bench.check()
-        # Drain some; a refill of a freed slot must not disturb the others.
-        for _ in range(rng.randrange(1, bench.depth + 1)):
-            room = len(bench.queue) < bench.depth
-            push = random_command(rng) if room and rng.random() < 0.3 else None
-            await bench.cycle(push=push, pop=True)
-        if round_index % 10 == 9:
-            await bench.cycle(flush=True)
+    seen = {"single": 0, "both": 0, "double": 0, "check_bit": 0}
+    # Fewer channels hold fewer entries a round: more rounds.
+    for round_index in range(60 if bench.channels >= 4 else 240):
+        chans = list(range(bench.channels))
+        await fill(bench, rng, chans, bench.depth)
+        for chan in chans:
+            for position in range(1, len(bench.queues[chan])):
+                roll = rng.random()
+                if roll < 0.2:
+                    half = rng.choice(HALVES)
+                    bench.flip_store(chan, position, half, rng.sample(range(CODE_BITS), 2))
+                    seen["double"] += 1
+                elif roll < 0.8:
+                    halves = HALVES if rng.random() < 0.3 else [rng.choice(HALVES)]
+                    for half in halves:
+                        bit = rng.randrange(CODE_BITS)
+                        seen["check_bit"] += bit >= hsiao.DATA_BITS
+                        bench.flip_store(chan, position, half, [bit])
+                    seen["single" if len(halves) == 1 else "both"] += 1
+        # Drain with random pops and pushes; some rounds flush a channel.
+        for _ in range(400):
+            if not any(bench.queues):
+                break
+            pops = [chan for chan in chans if rng.random() < 0.3]
+            push = (rng.randrange(bench.channels), random_command(rng)) if rng.random() < 0.1 else None
+            flushes = [rng.randrange(bench.channels)] if round_index % 5 == 4 and rng.random() < 0.01 else []
+            await bench.cycle(push=push, pops=pops, flushes=flushes)
+        await bench.settle()
+        for chan in chans:
+            if bench.queues[chan] and not bench.queues[chan][0].uncorrectable():
+                bench.assert_head_clean(chan)
+        for chan in chans:
+            while bench.queues[chan]:
+                await bench.cycle(pops=[chan])
+        await bench.settle()
+    await bench.final_check()
+    assert seen["single"] > 100 and seen["both"] > 30 and seen["double"] > 30, seen
+    assert seen["check_bit"] > 10, seen
+    assert sum(bench.expected_reports) > 100, bench.expected_reports
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def double_bit_flip_detected(dut):
-    """Two flipped bits in one half of an entry raise head_ecc_err while that
-    entry is the head, and only then; the other entries stay intact."""
-    bench = FifoBench(dut)
+async def head_upsets(dut):
+    """An upset in the head register: one bit makes the head dirty in that
+    cycle (corrected copy right), and the register is clean again in the next
+    unless popped; counted once. Two bits in one half: head_ecc_err and dirty
+    stay and the register keeps the word. A popped or flushed upset head is
+    not written back."""
+    bench = StoreBench(dut)
     await bench.start()
     rng = random.Random(40 + bench.depth)
-    for _ in range(200):
-        while len(bench.queue) < bench.depth:
-            await bench.cycle(push=random_command(rng))
-        await bench.idle_clock()
-        victim = rng.randrange(bench.depth)
-        half = rng.choice(["lo", "hi"])
-        bench.flip(bench.slot_of(victim), half, rng.sample(range(CODE_BITS), 2))
-        bench.corrupt.add(bench.queue[victim])
-        await bench.check()
-        while bench.queue:
-            await bench.cycle(pop=True)
-        assert not bench.corrupt, "a corrupted entry was never seen at the head"
-
-
-def maybe_push(bench, rng, rate=0.5):
-    """A random command if the FIFO has room and the dice say so."""
-    if len(bench.queue) < bench.depth and rng.random() < rate:
-        return random_command(rng)
-    return None
-
-
-async def fill_to(bench, rng, level):
-    """Push fresh commands (one idle clock between requests) up to `level`,
-    then return in the low phase of the clock, ready for step()."""
-    while len(bench.queue) < level:
-        await bench.cycle(push=random_command(rng))
-    await bench.writable()
-
-
-async def drain_some(bench, rng, pops):
-    """Pop up to `pops` entries back to back, with random pushes."""
-    for _ in range(pops):
-        if not bench.queue:
-            break
-        await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
-
-
-@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def head_single_upset_written_back(dut):
-    """A single-bit upset in the head is written back corrected in the next
-    cycle: the head register holds the Hsiao encoding again, so a second upset in the
-    same half one or more cycles later is still corrected, not a double error."""
-    bench = FifoBench(dut)
-    await bench.start()
-    await bench.writable()
-    rng = random.Random(50 + bench.depth)
-    seen = {"push_in_repair": 0, "late_second": 0, "check_bit": 0}
-    for round_index in range(160):
-        level = bench.depth if rng.random() < 0.4 else rng.randrange(1, bench.depth + 1)
-        await fill_to(bench, rng, level)
-        bench.assert_storage_clean()
-        half = ("lo", "hi")[round_index % 2]
-        slot = bench.slot_of(0)
-        head = bench.queue[0]
-        clean = clean_codeword(head, half)
-        first, second = rng.sample(range(CODE_BITS), 2)
-        seen["check_bit"] += first >= hsiao.DATA_BITS
-        # The upset cycle: the head decodes correctly at once; a push into
-        # another slot in the same cycle must not stop the write-back.
-        push = maybe_push(bench, rng, 0.8)
-        seen["push_in_repair"] += push is not None
-        await bench.step(push=push, upsets=[(slot, half, [first])])
-        got = bench.stored(slot, half)
-        assert got == clean, (
-            f"{half} half of the head (slot {slot}) holds {got:#020x} one cycle after a "
-            f"single-bit upset of bit {first}, expected the corrected encoding {clean:#020x}")
-        bench.assert_storage_clean()
-        # One or more further cycles, with random pushes, before the second upset.
-        extra = rng.randrange(0, 4)
-        seen["late_second"] += extra > 0
-        for _ in range(extra):
-            await bench.step(push=maybe_push(bench, rng))
-            bench.assert_storage_clean()
-        # Were the first upset still stored, this would be a double error
-        # (head_ecc_err raised) and the head would not decode; step() checks both.
-        await bench.step(upsets=[(slot, half, [second])])
-        got = bench.stored(slot, half)
-        assert got == clean, (
-            f"{half} half of the head (slot {slot}) holds {got:#020x} one cycle after a "
-            f"second single-bit upset of bit {second}, expected {clean:#020x}")
-        bench.assert_storage_clean()
-        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
-    assert seen["push_in_repair"] > 20, f"too few pushes in a repair cycle: {seen}"
-    assert seen["late_second"] > 20, f"too few second upsets after a wait: {seen}"
-    assert seen["check_bit"] > 5, f"too few first upsets in check bits: {seen}"
-
-
-@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def behind_head_upset_repaired_at_head(dut):
-    """A single-bit upset in an entry behind the head stays in its slot while
-    the entry waits, comes with it into the head register when it reaches the
-    head, and is written back there in the cycle after."""
-    bench = FifoBench(dut)
-    await bench.start()
-    await bench.writable()
-    rng = random.Random(60 + bench.depth)
-    repaired = 0
-    for _ in range(120):
-        level = bench.depth if rng.random() < 0.5 else rng.randrange(2, bench.depth + 1)
-        await fill_to(bench, rng, level)
-        position = rng.randrange(1, len(bench.queue))
-        victim = bench.queue[position]
-        slot = bench.slot_of(position)
-        halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
-        upsets = {half: [rng.randrange(CODE_BITS)] for half in halves}
-        flipped = {half: clean_codeword(victim, half) ^ bit_mask(bits)
-                   for half, bits in upsets.items()}
-
-        def assert_victim_unrepaired(when, where=slot):
-            for half, want in flipped.items():
-                got = bench.stored(where, half)
-                assert got == want, (
-                    f"entry behind the head ({where} slot, {half} half) holds {got:#020x} "
-                    f"{when}, expected its upset word {want:#020x} left alone")
-
-        await bench.step(upsets=[(slot, half, bits) for half, bits in upsets.items()])
-        assert_victim_unrepaired("one cycle after its upset")
-        for _ in range(rng.randrange(0, 3)):
-            await bench.step(push=maybe_push(bench, rng))
-            assert_victim_unrepaired("while it waits behind the head")
-        # Pop back to back until the victim is the head.
-        while bench.queue[0] != victim:
-            await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
-            if bench.queue[0] != victim:
-                assert_victim_unrepaired("while it waits behind the head")
-        assert_victim_unrepaired("in its first cycle as the head", bench.slot_of(0))
-        bench.assert_storage_clean(skip={victim})
-        await bench.step(push=maybe_push(bench, rng))
-        bench.assert_storage_clean()
-        # The array copy is not read again and keeps the upset.
-        assert_victim_unrepaired("once the head register holds it")
-        # A second upset in the same half of the head register is again a
-        # single error.
-        half = rng.choice(halves)
-        first_bit = upsets[half][0]
-        second_bit = rng.choice([bit for bit in range(CODE_BITS) if bit != first_bit])
-        await bench.step(upsets=[(bench.slot_of(0), half, [second_bit])])
-        bench.assert_storage_clean()
-        repaired += 1
-        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
-    assert repaired == 120
-
-
-@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def head_upset_popped_or_flushed_not_written_back(dut):
-    """An upset head popped or flushed in its upset cycle is not written back:
-    the head register takes the next head (or, left empty, not the corrected
-    word), the head's array copy keeps its word as pushed until a push stores
-    fresh data there, and the following entries and pushes are intact."""
-    bench = FifoBench(dut)
-    await bench.start()
-    await bench.writable()
-    rng = random.Random(70 + bench.depth)
-    seen = {"pop": 0, "flush": 0, "pop_when_full": 0, "pop_and_push": 0}
-    for round_index in range(160):
-        level = bench.depth if rng.random() < 0.5 else rng.randrange(1, bench.depth + 1)
-        await fill_to(bench, rng, level)
-        bench.assert_storage_clean()
-        slot = bench.slot_of(0)
-        array_slot = bench.array_slot_of(0)
-        head = bench.queue[0]
-        halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
-        upsets = {half: [rng.randrange(CODE_BITS)] for half in halves}
-        # The upsets hit the head register; the array copy stays as pushed.
-        freed = {half: clean_codeword(head, half) for half in ("lo", "hi")}
-        flush = round_index % 4 == 3
-        if flush:
-            seen["flush"] += 1
-            await bench.step(flush=True,
-                             upsets=[(slot, half, bits) for half, bits in upsets.items()])
+    seen = {"kept": 0, "popped": 0, "flushed": 0, "double": 0}
+    for round_index in range(150):
+        chan = rng.randrange(bench.channels)
+        await fill(bench, rng, [chan], rng.randrange(1, bench.depth + 1))
+        half = rng.choice(HALVES)
+        kind = round_index % 4
+        if kind == 3:
+            bits = rng.sample(range(CODE_BITS), 2)
+            await bench.cycle(upsets=[lambda: bench.flip_head(chan, half, bits)])
+            upset_word = clean_codeword(bench.queues[chan][0].cmd, half) ^ sum(1 << b for b in bits)
+            for _ in range(rng.randrange(1, 5)):
+                await bench.cycle()
+                got = int(bench.head_handle(chan, half).value)
+                assert got == upset_word, "an uncorrectable head register half was rewritten"
+            seen["double"] += 1
+            await bench.cycle(pops=[chan])
         else:
-            seen["pop"] += 1
-            seen["pop_when_full"] += len(bench.queue) == bench.depth
-            push = maybe_push(bench, rng)
-            seen["pop_and_push"] += push is not None
-            await bench.step(push=push, pop=True,
-                             upsets=[(slot, half, bits) for half, bits in upsets.items()])
-        assert head not in bench.queue
-        if not bench.queue:
-            # Nothing to take: the register may hold anything but the
-            # corrected head, which would be a write-back.
-            for half in halves:
-                got = bench.stored(slot, half)
-                assert got != clean_codeword(head, half), (
-                    f"head register {half} half holds the corrected word {got:#020x} of the "
-                    f"{'flushed' if flush else 'popped'} head (no write-back after a pop or flush)")
-
-        def assert_freed_untouched(when):
-            for half, want in freed.items():
-                got = bench.stored(array_slot, half)
-                assert got == want, (
-                    f"array slot {array_slot} of the {'flushed' if flush else 'popped'} head, "
-                    f"{half} half, holds {got:#020x} {when}, expected its word as pushed "
-                    f"{want:#020x} (no write into the array after a pop or flush)")
-
-        assert_freed_untouched("one cycle after the pop or flush")
-        bench.assert_storage_clean()
-        # Refill back to back (the freed slot is taken by one of these pushes
-        # when the FIFO fills); a late write-back would corrupt that entry.
-        while len(bench.queue) < bench.depth:
-            slot_free = all(bench.array_slot_of(position) != array_slot
-                            for position in range(len(bench.queue)))
-            if slot_free:
-                assert_freed_untouched("while the slot is free")
-            await bench.step(push=random_command(rng))
-            bench.assert_storage_clean()
-        # Drain back to back: every head decodes with no ECC error.
-        await drain_some(bench, rng, rng.randrange(1, bench.depth + 1))
-    assert seen["pop_when_full"] > 20, f"too few pops of a full FIFO: {seen}"
-    assert seen["pop_and_push"] > 10, f"too few pops with a push: {seen}"
-    assert seen["flush"] >= 40, f"too few flushes: {seen}"
+            bit = rng.randrange(CODE_BITS)
+            pops = [chan] if kind == 1 else []
+            flushes = [chan] if kind == 2 else []
+            head = bench.queues[chan][0].cmd
+            await bench.cycle(pops=pops, flushes=flushes,
+                              upsets=[lambda: bench.flip_head(chan, half, [bit])])
+            if kind == 0:
+                bench.assert_head_clean(chan)
+                seen["kept"] += 1
+                # A second upset in the same half is again a single error.
+                second = rng.choice([b for b in range(CODE_BITS) if b != bit])
+                await bench.cycle(upsets=[lambda: bench.flip_head(chan, half, [second])])
+                bench.assert_head_clean(chan)
+            else:
+                seen["popped" if kind == 1 else "flushed"] += 1
+                if not bench.queues[chan]:
+                    got = int(bench.head_handle(chan, half).value)
+                    assert got != clean_codeword(head, half), "a popped or flushed head was written back"
+        while bench.queues[chan]:
+            await bench.cycle(pops=[chan])
+        await bench.settle()
+    await bench.final_check()
+    assert min(seen.values()) > 20, seen
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def head_double_upset_not_written_back(dut):
-    """A double-bit upset in one half of the head stays uncorrectable: its
-    storage (the array slot behind the head, then the head register, or the
-    head register at once) keeps the upset word (never rewritten into a wrong
-    codeword) and head_ecc_err stays raised for as long as the entry is the head."""
-    bench = FifoBench(dut)
+async def busy_push_ignored(dut):
+    """A push into the store while the push buffer is busy (the front end
+    should have held the bus) is ignored; a push to an empty FIFO in that
+    cycle is taken. Built without the checkers, which assert against it."""
+    bench = StoreBench(dut)
     await bench.start()
-    await bench.writable()
-    rng = random.Random(80 + bench.depth)
-    for _ in range(150):
-        level = bench.depth if rng.random() < 0.4 else rng.randrange(1, bench.depth + 1)
-        await fill_to(bench, rng, level)
-        position = rng.randrange(len(bench.queue)) if rng.random() < 0.3 else 0
-        victim = bench.queue[position]
-        slot = bench.slot_of(position)
-        array_slot = bench.array_slot_of(position)
-        half = rng.choice(["lo", "hi"])
-        bits = rng.sample(range(CODE_BITS), 2)
-        upset_word = clean_codeword(victim, half) ^ bit_mask(bits)
-        other_word = clean_codeword(victim, other_half(half))
-        # The head's array copy is not read again: an upset of the head
-        # register leaves it as pushed, one behind the head stays in it.
-        array_word = clean_codeword(victim, half) if slot == HEAD else upset_word
-
-        def assert_victim_kept(when, where, want=upset_word):
-            got = bench.stored(where, half)
-            assert got == want, (
-                f"{where} slot {half} half with a double-bit upset (bits {bits}) holds "
-                f"{got:#020x} {when}, expected {want:#020x} unchanged")
-            got = bench.stored(where, other_half(half))
-            assert got == other_word, (
-                f"{where} slot clean {other_half(half)} half holds {got:#020x} {when}, "
-                f"expected {other_word:#020x}")
-
-        bench.corrupt.add(victim)
-        await bench.step(upsets=[(slot, half, bits)])
-        assert_victim_kept("one cycle after the upset", slot)
-        while bench.queue[0] != victim:
-            await bench.step(push=maybe_push(bench, rng, 0.3), pop=True)
-            assert_victim_kept("while it waits behind the head",
-                               bench.slot_of(bench.queue.index(victim)))
-            assert_victim_kept("while it waits behind the head", array_slot, array_word)
-        # Several cycles as the head: step() checks head_ecc_err each cycle.
-        for _ in range(rng.randrange(1, 5)):
-            await bench.step(push=maybe_push(bench, rng))
-            assert_victim_kept("while it is the head", HEAD)
-            assert_victim_kept("while it is the head", array_slot, array_word)
-            bench.assert_storage_clean(skip={victim})
-        await bench.step(pop=True)
-        assert victim not in bench.corrupt
-        assert_victim_kept("one cycle after its pop", array_slot, array_word)
-        bench.assert_storage_clean()
-        await drain_some(bench, rng, rng.randrange(0, bench.depth + 1))
-
-
-@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def corrected_entries_reported_once(dut):
-    """Single-bit upsets in entries behind the head are reported once each, in
-    the cycle after the entry reaches the head, whether it is then written back
-    or popped at once; double-bit upsets are uncorrectable and not reported;
-    entries flushed before they are corrected are not reported."""
-    bench = FifoBench(dut)
-    await bench.start()
-    await bench.writable()
-    rng = random.Random(90 + bench.depth)
-    single_victims = 0
-    reported_victims = 0
-    seen = {"double": 0, "flushed": 0, "popped_at_once": 0, "both_halves": 0}
-    # Shallow FIFOs hold fewer entries behind the head: more rounds.
-    for round_index in range(max(150, 450 // (bench.depth - 1))):
-        await fill_to(bench, rng, bench.depth if rng.random() < 0.6 else
-                      rng.randrange(2, bench.depth + 1))
-        victims = {}
-        for position in range(1, len(bench.queue)):
-            if rng.random() < 0.6:
-                entry = bench.queue[position]
-                slot = bench.slot_of(position)
-                if rng.random() < 0.25:
-                    half = rng.choice(["lo", "hi"])
-                    bench.flip(slot, half, rng.sample(range(CODE_BITS), 2))
-                    bench.corrupt.add(entry)
-                    victims[entry] = "double"
-                    seen["double"] += 1
-                else:
-                    halves = ["lo", "hi"] if rng.random() < 0.3 else [rng.choice(["lo", "hi"])]
-                    seen["both_halves"] += len(halves) == 2
-                    for half in halves:
-                        bench.flip(slot, half, [rng.randrange(CODE_BITS)])
-                    victims[entry] = "single"
-                    single_victims += 1
-        before = bench.expected_reports
-        flush_round = round_index % 6 == 5
-        # Drain: some heads wait (written back), some leave in their first
-        # cycle as the head (reported at the pop), pushes keep coming.
-        while bench.queue:
-            head = bench.queue[0]
-            if flush_round and rng.random() < 0.3:
-                seen["flushed"] += sum(1 for entry in bench.queue
-                                       if victims.get(entry) == "single")
-                await bench.step(flush=True)
-                break
-            pop_now = rng.random() < 0.5
-            seen["popped_at_once"] += pop_now and victims.get(head) == "single"
-            await bench.step(push=maybe_push(bench, rng, 0.2), pop=pop_now)
-            while pop_now is False and bench.queue and bench.queue[0] == head:
-                await bench.step(pop=rng.random() < 0.5)
-            if victims.get(head) == "single":
-                reported_victims += 1
-        await bench.step()
-        # Fresh pushes during the drain carry no upsets: every report this
-        # round belongs to a victim that reached the head.
-        assert bench.expected_reports - before <= len(victims), "more reports than victims"
-        bench.corrupt.clear()
-    await bench.step()
-    assert bench.observed_reports == bench.expected_reports, (
-        f"{bench.observed_reports} correction reports, expected {bench.expected_reports}")
-    assert bench.expected_reports == reported_victims, (
-        f"model predicts {bench.expected_reports} reports for {reported_victims} single-bit "
-        "victims that reached the head")
-    assert reported_victims > 100 and seen["double"] > 30, (reported_victims, seen)
-    assert seen["popped_at_once"] > 20 and seen["both_halves"] > 20, seen
-
-
-@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
-async def push_during_flush_kept(dut):
-    """A push in the cycle of a flush is kept as the only entry, at every level
-    below full, with pushes and pops back to back around it; the entry behind
-    it and a corrected upset in it behave as in any other slot."""
-    bench = FifoBench(dut)
-    await bench.start()
-    await bench.writable()
-    rng = random.Random(110 + bench.depth)
-    seen = {level: 0 for level in range(bench.depth)}
-    for round_index in range(40 * bench.depth):
-        level = round_index % bench.depth
-        await fill_to(bench, rng, level)
-        seen[level] += 1
-        kept = random_command(rng)
-        # The cycle before: a push, a pop or nothing, back to back with the flush.
-        before = rng.choice(("push", "pop", "idle"))
-        if before == "push" and len(bench.queue) < bench.depth - 1:
-            await bench.step(push=random_command(rng))
-        elif before == "pop" and bench.queue:
-            await bench.step(pop=True)
-        await bench.step(push=kept, flush=True)
-        assert list(bench.queue) == [kept]
-        bench.assert_storage_clean()
-        # Back to back after it: a push behind it, then a corrected upset in
-        # the kept entry while it is the head.
-        await bench.step(push=random_command(rng))
-        if rng.random() < 0.5:
-            await bench.step(upsets=[(bench.slot_of(0), rng.choice(["lo", "hi"]),
-                                      [rng.randrange(CODE_BITS)])])
-        while bench.queue:
-            await bench.step(pop=True)
-    assert all(count >= 40 for count in seen.values()), seen
+    bench.honour_busy = False
+    rng = random.Random(50 + bench.depth)
+    ignored = taken = 0
+    for round_index in range(300):
+        chan, target = rng.sample(range(bench.channels), 2)
+        # The target holds one entry (its push would go to the store) or none.
+        await fill(bench, rng, [chan, target] if round_index % 2 else [chan], 1)
+        await bench.cycle(push=(chan, random_command(rng)))
+        assert bench.expect_busy
+        level = len(bench.queues[target])
+        await bench.cycle(push=(target, random_command(rng)))
+        if level == 0:
+            taken += 1
+            assert len(bench.queues[target]) == 1
+        elif level < bench.depth:
+            ignored += 1
+            assert len(bench.queues[target]) == level, "a push into a busy store was taken"
+        for other in range(bench.channels):
+            while bench.queues[other]:
+                await bench.cycle(pops=[other])
+        await bench.settle()
+    await bench.final_check()
+    assert ignored > 50 and taken > 20, (ignored, taken)
