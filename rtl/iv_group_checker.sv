@@ -1,8 +1,8 @@
-// Group checker: decodes every FIFO head into operand ranges and step counts
-// in the pick cycle, selects the picked one and holds it in TMR beside the
-// scheduler's candidate; in the next cycle applies the start checks in order
-// (CMD_ECC, ILLEGAL, RANGE, WINDOW, OVERLAP, hazard against active commands
-// and older reservations), and holds each channel's windows and lock bit.
+// Group checker: decodes every raw FIFO head into operand ranges in the pick
+// cycle, registers the picked one beside the scheduler's candidate and every
+// head's tails per channel; in the next cycle applies the start checks in
+// order (CMD_ECC, ILLEGAL, RANGE, WINDOW, OVERLAP, hazards against active
+// commands and older reservations), and holds the windows and lock bits.
 module iv_group_checker
   import iv_pkg::*;
 #(
@@ -11,24 +11,26 @@ module iv_group_checker
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Pick: the corrected FIFO heads and the scheduler's start pick (one-hot,
-    // zero without a pick), registered as next cycle's candidate
+    // Pick: the raw FIFO heads, their dirty flags (non-zero syndrome) and the
+    // scheduler's start pick (one-hot, zero without a pick)
     input cmd_t fifo_chk_head_i[CHANNELS],
+    input logic [CHANNELS-1:0] fifo_chk_head_dirty_i,
     input logic sched_chk_pick_valid_i,
     input logic [CHANNELS-1:0] sched_chk_pick_onehot_i,
     // Candidate under check, registered by the scheduler
     input logic sched_chk_valid_i,
     input logic [ChanW-1:0] sched_chk_chan_i,
     input logic sched_chk_ecc_err_i,
-    // Active commands, reservations older than the candidate's, their ranges
+    // Active commands and reservations older than the candidate's
     input logic [CHANNELS-1:0] sched_chk_active_i,
     input logic [CHANNELS-1:0] sched_chk_reserved_i,
-    input cmd_ranges_t sched_chk_ranges_i[CHANNELS],
-    // Verdict
+    // Verdict; cancel: this cycle's verdict must not be applied
     output chk_verdict_e chk_sched_verdict_o,
     output err_e chk_sched_err_o,
-    output cmd_info_t chk_sched_info_o,
-    output cmd_ranges_t chk_sched_ranges_o,
+    output logic chk_sched_cancel_o,
+    output logic chk_sched_zero_o,
+    // Every head's ranges as the hazard compares see them, for observation
+    output cmd_ranges_t chk_obs_ranges_o[CHANNELS],
     // Channel windows and lock bits
     input logic fe_chk_win_we_i,
     input logic [ChanW-1:0] fe_chk_win_chan_i,
@@ -59,9 +61,10 @@ module iv_group_checker
   localparam int unsigned Int8LaneShift = 3;
   localparam int unsigned Int16LaneShift = 2;
   localparam int unsigned IndexLaneShift = 2;
-  localparam logic [LaneCntW-1:0] Int8Lanes = LaneCntW'(8);
-  localparam logic [LaneCntW-1:0] Int16Lanes = LaneCntW'(4);
   localparam int unsigned TailW = RegAddrW + 1;
+  // A tail that passed the range check is below NREG: only these bits are
+  // registered.
+  localparam int unsigned ShortW = $clog2(NREG);
   localparam logic [TailW-1:0] TailLimit = TailW'(NREG);
   localparam logic [RegAddrW-1:0] LastReg = RegAddrW'(NREG - 1);
   localparam logic WinSelWrite = 1'b1;
@@ -73,26 +76,45 @@ module iv_group_checker
 
   localparam window_t WindowReset = '{limit: LastReg, base: '0};
 
+  // The used flags and tails of a head: what the hazard compares need beyond
+  // the raw head fields.
+  typedef struct packed {
+    logic              vd_used;
+    logic              vs1_used;
+    logic              vs2_used;
+    logic [ShortW-1:0] vd_tail;
+    logic [ShortW-1:0] vs1_tail;
+    logic [ShortW-1:0] vs2_tail;
+  } tails_t;
+
   // Everything about the candidate that does not depend on other channels or
   // on the windows: computed from the picked head, registered with it.
-  // The tails keep their carry bit and a flag for 2^13 whole registers or
-  // more, so the compare against the pool size runs in the check cycle,
-  // beside the hazard compares, and not behind the adders.
   typedef struct packed {
-    cmd_info_t        info;
-    logic             illegal;
-    logic             elementwise;
-    logic             gather_scatter;
-    logic             vd_used;
-    logic             vs1_used;
-    logic             vs2_used;
-    logic             vd_huge;
-    logic             vs1_huge;
-    logic             vs2_huge;
-    logic [TailW-1:0] vd_tail;
-    logic [TailW-1:0] vs1_tail;
-    logic [TailW-1:0] vs2_tail;
+    logic                illegal;
+    logic                range_fail;      // a used group ends at or past NREG
+    logic                zero_count;
+    logic                elementwise;
+    logic                gather_scatter;
+    logic [RegAddrW-1:0] vd_head;
+    logic [RegAddrW-1:0] vs1_head;
+    logic [RegAddrW-1:0] vs2_head;
+    tails_t              tails;
   } cand_dec_t;
+
+  // Plain flops with an even-parity bit: a candidate register found odd
+  // cancels its check, and the candidate is picked again.
+  typedef struct packed {
+    logic      parity;
+    cand_dec_t dec;
+  } cand_reg_t;
+
+  // Per-channel tails, reloaded every cycle from the head's decode; fresh
+  // when that head was clean. Parity as above.
+  typedef struct packed {
+    logic   parity;
+    logic   fresh;
+    tails_t tails;
+  } tails_reg_t;
 
   // Inclusive register ranges a and b share a register.
   function automatic logic ranges_overlap(range_t range_a, range_t range_b);
@@ -178,9 +200,9 @@ module iv_group_checker
   // ---------------------------------------------------------------------------
   // Pick cycle: every channel's head is decoded in parallel, beside the
   // scheduler's start pick, and the pick's one-hot selects one decode. The
-  // heads leave the FIFOs' correctors combinationally, so the decode is kept
-  // to the opcode class and the tail adders, every compare waits for the
-  // check cycle, and the select sits behind the adders instead of in front.
+  // heads are the FIFO head registers' raw bits, with no corrector in front;
+  // the decode is kept to the opcode class, the tail adders and the RANGE
+  // compare against the pool size, and the select sits behind the adders.
   // ---------------------------------------------------------------------------
 
   // head + regs + partial - 1 modulo 2^14: adding all ones for the -1 turns
@@ -202,37 +224,40 @@ module iv_group_checker
   // Decode of one FIFO head into the candidate fields, written once and
   // instantiated per channel.
   function automatic cand_dec_t head_decode(cmd_t head);
-    cand_dec_t                dec;
-    logic                     count_zero;
-    logic                     scalar_zero;
+    cand_dec_t               dec;
+    logic                    count_zero;
+    logic                    scalar_zero;
     // n elements at L = 2^shift a register cover ceil(n / L) = q + p
     // registers, q = n >> shift and p set when the low bits are not zero; the
     // tail is then head + q + p - 1, one three-input add with no decrement in
     // front of it.
-    logic      [  CountW-1:0] count_whole;
-    logic                     count_partial;
-    logic      [ ScalarW-1:0] scalar_whole;
-    logic                     scalar_partial;
-    logic      [  CountW-1:0] index_whole;
-    logic                     index_partial;
-    logic                     op_elementwise;
-    logic                     op_dot;
-    logic                     op_gather;
-    logic                     op_scatter;
-    logic                     op_listed;
-    exe_e                     exe;
-    logic                     vd_used;
-    logic                     vs1_used;
-    logic                     vs2_used;
-    logic      [ ScalarW-1:0] vd_whole;
-    logic      [ ScalarW-1:0] vs1_whole;
-    logic      [ ScalarW-1:0] vs2_whole;
-    logic                     vd_partial;
-    logic                     vs1_partial;
-    logic                     vs2_partial;
-    logic      [   StepW-1:0] nsteps;
-    logic      [LaneCntW-1:0] last_lanes;
+    logic      [ CountW-1:0] count_whole;
+    logic                    count_partial;
+    logic      [ScalarW-1:0] scalar_whole;
+    logic                    scalar_partial;
+    logic      [ CountW-1:0] index_whole;
+    logic                    index_partial;
+    logic                    op_elementwise;
+    logic                    op_dot;
+    logic                    op_gather;
+    logic                    op_scatter;
+    logic                    op_listed;
+    logic                    vd_used;
+    logic                    vs1_used;
+    logic                    vs2_used;
+    logic      [ScalarW-1:0] vd_whole;
+    logic      [ScalarW-1:0] vs1_whole;
+    logic      [ScalarW-1:0] vs2_whole;
+    logic                    vd_partial;
+    logic                    vs1_partial;
+    logic                    vs2_partial;
+    logic      [  TailW-1:0] vd_tail;
+    logic      [  TailW-1:0] vs1_tail;
+    logic      [  TailW-1:0] vs2_tail;
+    logic                    unused_tag;
 
+    // The tag plays no part in the checks.
+    unused_tag = ^head.tag;
     count_zero = (head.count == '0);
     scalar_zero = (head.scalar == '0);
     count_whole = head.ew16 ? (head.count >> Int16LaneShift) : (head.count >> Int8LaneShift);
@@ -249,35 +274,27 @@ module iv_group_checker
     op_gather = 1'b0;
     op_scatter = 1'b0;
     op_listed = 1'b1;
-    exe = EXE_ADD;
     case (head.opcode)
       OP_ADD: begin
         op_elementwise = 1'b1;
-        exe = EXE_ADD;
       end
       OP_SUB: begin
         op_elementwise = 1'b1;
-        exe = EXE_SUB;
       end
       OP_MUL: begin
         op_elementwise = 1'b1;
-        exe = EXE_MUL;
       end
       OP_AXPY: begin
         op_elementwise = 1'b1;
-        exe = EXE_AXPY;
       end
       OP_DOT: begin
         op_dot = 1'b1;
-        exe = EXE_DOT;
       end
       OP_GATHER: begin
         op_gather = 1'b1;
-        exe = EXE_GATHER;
       end
       OP_SCATTER: begin
         op_scatter = 1'b1;
-        exe = EXE_SCATTER;
       end
       default: begin
         op_listed = 1'b0;
@@ -333,55 +350,82 @@ module iv_group_checker
       vs2_used = 1'b0;
     end
 
-    // Steps: destination registers (element-wise, gather) or source registers
-    // (dot, scatter); both are ceil(count / L). A count too large for the
-    // step field is rejected as RANGE, so the truncation never reaches a unit.
-    nsteps = StepW'(count_whole) + StepW'(count_partial);
-    if (head.ew16) begin
-      last_lanes = (head.count[Int16LaneShift-1:0] == '0) ? Int16Lanes :
-          LaneCntW'(head.count[Int16LaneShift-1:0]);
-    end else begin
-      last_lanes = (head.count[Int8LaneShift-1:0] == '0) ? Int8Lanes :
-          LaneCntW'(head.count[Int8LaneShift-1:0]);
-    end
-
-    dec.info = '{
-        exe: exe,
-        ew16: head.ew16,
-        scalar_form: head.scalar_form,
-        tag: head.tag,
-        scalar: head.scalar,
-        vd_head: head.vd_head,
-        vs1_head: head.vs1_head,
-        vs2_head: head.vs2_head,
-        nsteps: nsteps,
-        last_lanes: last_lanes
-    };
     dec.illegal = !op_listed || (head.rsvd_lo != '0) || (head.rsvd_hi != '0) ||
         (head.scalar_form && ((head.opcode == OP_AXPY) || op_gather || op_scatter));
+    dec.zero_count = count_zero;
     dec.elementwise = op_elementwise;
     dec.gather_scatter = op_gather || op_scatter;
-    dec.vd_used = vd_used;
-    dec.vs1_used = vs1_used;
-    dec.vs2_used = vs2_used;
-    dec.vd_huge = |vd_whole[ScalarW-1:RegAddrW];
-    dec.vs1_huge = |vs1_whole[ScalarW-1:RegAddrW];
-    dec.vs2_huge = |vs2_whole[ScalarW-1:RegAddrW];
+    dec.vd_head = head.vd_head;
+    dec.vs1_head = head.vs1_head;
+    dec.vs2_head = head.vs2_head;
     // Tails: 2^13 whole registers or more are out of range by themselves, so
-    // only the low bits enter the 14-bit add, which cannot wrap.
-    dec.vd_tail = group_tail(head.vd_head, vd_whole[RegAddrW-1:0], vd_partial);
-    dec.vs1_tail = group_tail(head.vs1_head, vs1_whole[RegAddrW-1:0], vs1_partial);
-    dec.vs2_tail = group_tail(head.vs2_head, vs2_whole[RegAddrW-1:0], vs2_partial);
+    // only the low bits enter the 14-bit add, which cannot wrap. RANGE is a
+    // used group that is that long or whose tail is at or past NREG.
+    vd_tail = group_tail(head.vd_head, vd_whole[RegAddrW-1:0], vd_partial);
+    vs1_tail = group_tail(head.vs1_head, vs1_whole[RegAddrW-1:0], vs1_partial);
+    vs2_tail = group_tail(head.vs2_head, vs2_whole[RegAddrW-1:0], vs2_partial);
+    dec.range_fail = (vd_used && ((|vd_whole[ScalarW-1:RegAddrW]) || (vd_tail >= TailLimit))) ||
+        (vs1_used && ((|vs1_whole[ScalarW-1:RegAddrW]) || (vs1_tail >= TailLimit))) ||
+        (vs2_used && ((|vs2_whole[ScalarW-1:RegAddrW]) || (vs2_tail >= TailLimit)));
+    dec.tails.vd_used = vd_used;
+    dec.tails.vs1_used = vs1_used;
+    dec.tails.vs2_used = vs2_used;
+    dec.tails.vd_tail = vd_tail[ShortW-1:0];
+    dec.tails.vs1_tail = vs1_tail[ShortW-1:0];
+    dec.tails.vs2_tail = vs2_tail[ShortW-1:0];
     return dec;
   endfunction
 
   cand_dec_t head_dec[CHANNELS];
   cand_dec_t pick_dec;
+  cand_reg_t cand_d;
+  cand_reg_t cand_q;
   cand_dec_t cand_dec_q;
-  logic cand_dec_mismatch;
+  logic cand_parity_err;
+  tails_reg_t chan_tails_q[CHANNELS];
+  logic [CHANNELS-1:0] chan_ok;
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_head_dec
+    tails_reg_t tails_d;
+
     assign head_dec[chan] = head_decode(fifo_chk_head_i[chan]);
+
+    // Every head's tails are registered each cycle, so the hazard compares of
+    // the next cycle start from flops. A dirty head's decode is marked stale;
+    // the FIFO has corrected the head by the cycle after.
+    assign tails_d.fresh  = !fifo_chk_head_dirty_i[chan];
+    assign tails_d.tails  = head_dec[chan].tails;
+    assign tails_d.parity = ^{!fifo_chk_head_dirty_i[chan], head_dec[chan].tails};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chan_tails_q[chan] <= '0;
+      end else begin
+        chan_tails_q[chan] <= tails_d;
+      end
+    end
+
+    // The channel's ranges hold this cycle when the raw head is clean now,
+    // its registered tails came from a clean head and their parity is even.
+    // The head cannot change under an active or reserved command, so the
+    // registered tails belong to the head fields beside them.
+    assign chan_ok[chan] = chan_tails_q[chan].fresh && !(^chan_tails_q[chan]) &&
+        !fifo_chk_head_dirty_i[chan];
+    assign chk_obs_ranges_o[chan].vd = '{
+            valid: chan_tails_q[chan].tails.vd_used,
+            head: fifo_chk_head_i[chan].vd_head,
+            tail: RegAddrW'(chan_tails_q[chan].tails.vd_tail)
+        };
+    assign chk_obs_ranges_o[chan].vs1 = '{
+            valid: chan_tails_q[chan].tails.vs1_used,
+            head: fifo_chk_head_i[chan].vs1_head,
+            tail: RegAddrW'(chan_tails_q[chan].tails.vs1_tail)
+        };
+    assign chk_obs_ranges_o[chan].vs2 = '{
+            valid: chan_tails_q[chan].tails.vs2_used,
+            head: fifo_chk_head_i[chan].vs2_head,
+            tail: RegAddrW'(chan_tails_q[chan].tails.vs2_tail)
+        };
   end
 
   // One-hot AND-OR select of the picked channel's decode; zero without a
@@ -393,21 +437,23 @@ module iv_group_checker
     end
   end
 
-  // Loaded with the scheduler's candidate register, so the two always hold
-  // the same command.
-  iv_tmr_reg #(
-      .WIDTH($bits(cand_dec_t))
-  ) u_cand_dec_tmr (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (sched_chk_pick_valid_i),
-      .d_i       (pick_dec),
-      .q_o       (cand_dec_q),
-      .mismatch_o(cand_dec_mismatch)
-  );
+  assign cand_d.dec = pick_dec;
+  assign cand_d.parity = ^pick_dec;
 
-  assign tmr_mismatch_o = (|rd_window_mismatch) || (|wr_window_mismatch) || (|lock_mismatch) ||
-      cand_dec_mismatch;
+  // Loaded with the scheduler's candidate register, so the two always hold
+  // the same command. Plain flops: a parity error cancels the check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+    end else if (sched_chk_pick_valid_i) begin
+      cand_q <= cand_d;
+    end
+  end
+
+  assign cand_dec_q = cand_q.dec;
+  assign cand_parity_err = ^cand_q;
+
+  assign tmr_mismatch_o = (|rd_window_mismatch) || (|wr_window_mismatch) || (|lock_mismatch);
 
   // ---------------------------------------------------------------------------
   // Check cycle: windows, intra-command overlap and hazards on the registered
@@ -416,32 +462,22 @@ module iv_group_checker
   cmd_ranges_t cand_ranges;
 
   assign cand_ranges.vd = '{
-          valid: cand_dec_q.vd_used,
-          head: cand_dec_q.info.vd_head,
-          tail: cand_dec_q.vd_tail[RegAddrW-1:0]
+          valid: cand_dec_q.tails.vd_used,
+          head: cand_dec_q.vd_head,
+          tail: RegAddrW'(cand_dec_q.tails.vd_tail)
       };
   assign cand_ranges.vs1 = '{
-          valid: cand_dec_q.vs1_used,
-          head: cand_dec_q.info.vs1_head,
-          tail: cand_dec_q.vs1_tail[RegAddrW-1:0]
+          valid: cand_dec_q.tails.vs1_used,
+          head: cand_dec_q.vs1_head,
+          tail: RegAddrW'(cand_dec_q.tails.vs1_tail)
       };
   assign cand_ranges.vs2 = '{
-          valid: cand_dec_q.vs2_used,
-          head: cand_dec_q.info.vs2_head,
-          tail: cand_dec_q.vs2_tail[RegAddrW-1:0]
+          valid: cand_dec_q.tails.vs2_used,
+          head: cand_dec_q.vs2_head,
+          tail: RegAddrW'(cand_dec_q.tails.vs2_tail)
       };
 
-  // RANGE: a used group with 2^13 whole registers or more, or a tail at or
-  // past NREG (the 14-bit tail cannot wrap).
-  logic range_fail;
-
-  assign range_fail = (cand_dec_q.vd_used &&
-                       (cand_dec_q.vd_huge || (cand_dec_q.vd_tail >= TailLimit))) ||
-      (cand_dec_q.vs1_used && (cand_dec_q.vs1_huge || (cand_dec_q.vs1_tail >= TailLimit))) ||
-      (cand_dec_q.vs2_used && (cand_dec_q.vs2_huge || (cand_dec_q.vs2_tail >= TailLimit)));
-
-  assign chk_sched_info_o = cand_dec_q.info;
-  assign chk_sched_ranges_o = cand_ranges;
+  assign chk_sched_zero_o = cand_dec_q.zero_count;
 
   logic window_fail;
   logic overlap_fail;
@@ -449,6 +485,7 @@ module iv_group_checker
   window_t cand_rd_window;
   window_t cand_wr_window;
   logic [CHANNELS-1:0] chan_hazard;
+  logic [CHANNELS-1:0] chan_in_scope;
 
   // One-hot select of the candidate channel's windows.
   always_comb begin
@@ -497,19 +534,28 @@ module iv_group_checker
     logic vd_writes_other_vs1;
     logic vd_writes_other_vs2;
 
-    assign other_ranges = sched_chk_ranges_i[chan];
+    assign other_ranges = chk_obs_ranges_o[chan];
     assign vs1_reads_other_vd = ranges_overlap(cand_ranges.vs1, other_ranges.vd);
     assign vs2_reads_other_vd = ranges_overlap(cand_ranges.vs2, other_ranges.vd);
     assign vd_writes_other_vd = ranges_overlap(cand_ranges.vd, other_ranges.vd);
     assign vd_writes_other_vs1 = ranges_overlap(cand_ranges.vd, other_ranges.vs1);
     assign vd_writes_other_vs2 = ranges_overlap(cand_ranges.vd, other_ranges.vs2);
-    assign chan_hazard[chan] = (sched_chk_active_i[chan] || sched_chk_reserved_i[chan]) &&
-        (sched_chk_chan_i != ChanW'(chan)) &&
+    assign chan_in_scope[chan] = (sched_chk_active_i[chan] || sched_chk_reserved_i[chan]) &&
+        (sched_chk_chan_i != ChanW'(chan));
+    assign chan_hazard[chan] = chan_in_scope[chan] &&
         (vs1_reads_other_vd || vs2_reads_other_vd || vd_writes_other_vd ||
          vd_writes_other_vs1 || vd_writes_other_vs2);
   end
 
   assign hazard_wait = |chan_hazard;
+
+  // A check is cancelled when its own registered decode is odd or when a
+  // range it compares against is not known good this cycle (dirty head,
+  // stale or odd tails). Nothing of the verdict is applied; the candidate is
+  // checked again on clean bits. The candidate's own head is not read in the
+  // check cycle, so its dirt does not cancel.
+  assign chk_sched_cancel_o = sched_chk_valid_i &&
+      (cand_parity_err || (|(chan_in_scope & ~chan_ok)));
 
   always_comb begin
     chk_sched_verdict_o = CHK_WAIT;
@@ -522,7 +568,7 @@ module iv_group_checker
     end else if (cand_dec_q.illegal) begin
       chk_sched_verdict_o = CHK_REJECT;
       chk_sched_err_o = ERR_ILLEGAL;
-    end else if (range_fail) begin
+    end else if (cand_dec_q.range_fail) begin
       chk_sched_verdict_o = CHK_REJECT;
       chk_sched_err_o = ERR_RANGE;
     end else if (window_fail) begin
@@ -540,7 +586,9 @@ module iv_group_checker
 
   // ---------------------------------------------------------------------------
   // Pool window query: is the register in a used range of an active command
-  // (a reservation writes nothing yet, so it does not lock the pool window)
+  // (a reservation writes nothing yet, so it does not lock the pool window).
+  // An active command whose ranges are not known good this cycle counts as a
+  // hit: the write is refused rather than let into a running command.
   // ---------------------------------------------------------------------------
   logic [CHANNELS-1:0] chan_query_hit;
 
@@ -549,11 +597,11 @@ module iv_group_checker
     logic vs1_holds_addr;
     logic vs2_holds_addr;
 
-    assign vd_holds_addr = range_holds(sched_chk_ranges_i[chan].vd, fe_chk_query_addr_i);
-    assign vs1_holds_addr = range_holds(sched_chk_ranges_i[chan].vs1, fe_chk_query_addr_i);
-    assign vs2_holds_addr = range_holds(sched_chk_ranges_i[chan].vs2, fe_chk_query_addr_i);
+    assign vd_holds_addr = range_holds(chk_obs_ranges_o[chan].vd, fe_chk_query_addr_i);
+    assign vs1_holds_addr = range_holds(chk_obs_ranges_o[chan].vs1, fe_chk_query_addr_i);
+    assign vs2_holds_addr = range_holds(chk_obs_ranges_o[chan].vs2, fe_chk_query_addr_i);
     assign chan_query_hit[chan] = sched_chk_active_i[chan] &&
-        (vd_holds_addr || vs1_holds_addr || vs2_holds_addr);
+        (vd_holds_addr || vs1_holds_addr || vs2_holds_addr || !chan_ok[chan]);
   end
 
   assign chk_fe_query_hit_o = |chan_query_hit;

@@ -1,6 +1,7 @@
 // Scheduler: start arbitration, age-ordered reservations of waiting commands,
 // slice round-robin, per-channel saved progress, status and retirement. Every
-// state bit lives in a TMR register and all logic reads the voted values.
+// state bit lives in a TMR register; the running command's fields are read
+// from its FIFO head, which holds it from push to retire.
 module iv_scheduler
   import iv_pkg::*;
 #(
@@ -13,8 +14,9 @@ module iv_scheduler
 
     // Command FIFOs
     input  logic [CHANNELS-1:0] fifo_sched_head_valid_i,
-    input  cmd_t                fifo_sched_head_i        [CHANNELS],
+    input  logic [CHANNELS-1:0] fifo_sched_head_dirty_i,
     input  logic [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
+    input  cmd_t                fifo_sched_head_fixed_i  [CHANNELS],
     output logic [CHANNELS-1:0] sched_fifo_pop_o,
     output logic [CHANNELS-1:0] sched_fifo_flush_o,
 
@@ -26,11 +28,10 @@ module iv_scheduler
     output logic                        sched_chk_ecc_err_o,
     output logic         [CHANNELS-1:0] sched_chk_active_o,
     output logic         [CHANNELS-1:0] sched_chk_reserved_o,
-    output cmd_ranges_t                 sched_chk_ranges_o     [CHANNELS],
     input  chk_verdict_e                chk_sched_verdict_i,
     input  err_e                        chk_sched_err_i,
-    input  cmd_info_t                   chk_sched_info_i,
-    input  cmd_ranges_t                 chk_sched_ranges_i,
+    input  logic                        chk_sched_cancel_i,
+    input  logic                        chk_sched_zero_i,
 
     // Access sequencer
     output logic                      sched_seq_ctx_valid_o,
@@ -44,8 +45,10 @@ module iv_scheduler
     output cmd_info_t             sched_dp_info_o       [CHANNELS],
     input  logic                  dp_sched_abort_valid_i,
     input  logic      [ChanW-1:0] dp_sched_abort_chan_i,
+    input  err_e                  dp_sched_abort_code_i,
     input  logic                  gs_sched_abort_valid_i,
     input  logic      [ChanW-1:0] gs_sched_abort_chan_i,
+    input  err_e                  gs_sched_abort_code_i,
 
     // Write queue
     input logic             wq_sched_retire_valid_i,
@@ -112,10 +115,15 @@ module iv_scheduler
     logic [TagW-1:0]  err_tag;
     logic [StepW-1:0] err_written;
     logic [FlagW-1:0] flags;
+    err_e             abort_code;   // cause of an abort, reported at the marker's retire
+    // Steps of the running command. Derived from the head's count, but kept
+    // here: the gather/scatter unit's start compares it after its channel
+    // select, and the corrector and the step adder in front would not fit.
+    logic [StepW-1:0] nsteps;
   } chan_ctl_t;
 
   // Start candidate: the channel whose head is checked next cycle. The
-  // group checker registers the head's decoded fields and ranges beside it.
+  // group checker registers the head's decoded ranges beside it.
   typedef struct packed {
     logic [ChanW-1:0] chan;
     logic             ecc_err;
@@ -174,15 +182,58 @@ module iv_scheduler
     return following;
   endfunction
 
+  // Steps of a command: ceil(count / lanes), lanes 8 (int8) or 4 (int16).
+  // A count too large for the step field is rejected as RANGE, so the
+  // truncation never reaches a running command.
+  function automatic logic [StepW-1:0] head_nsteps(logic [CountW-1:0] count, logic ew16);
+    logic [StepW-1:0] whole;
+    logic             partial;
+    whole   = ew16 ? StepW'(count >> 2) : StepW'(count >> 3);
+    partial = ew16 ? (|count[1:0]) : (|count[2:0]);
+    return whole + StepW'(partial);
+  endfunction
+
+  // The fields the sequencer, datapath and gather/scatter unit read, from a
+  // corrected head; nsteps comes from the channel's TMR copy.
+  function automatic cmd_info_t head_info(cmd_t head, logic [StepW-1:0] nsteps);
+    cmd_info_t info;
+    exe_e      exe;
+    logic      unused_rsvd;
+    // A started command's reserved fields are zero.
+    unused_rsvd = ^{head.rsvd_hi, head.rsvd_lo};
+    case (head.opcode)
+      OP_SUB:     exe = EXE_SUB;
+      OP_MUL:     exe = EXE_MUL;
+      OP_AXPY:    exe = EXE_AXPY;
+      OP_DOT:     exe = EXE_DOT;
+      OP_GATHER:  exe = EXE_GATHER;
+      OP_SCATTER: exe = EXE_SCATTER;
+      default:    exe = EXE_ADD;
+    endcase
+    info.exe         = exe;
+    info.ew16        = head.ew16;
+    info.scalar_form = head.scalar_form;
+    info.tag         = head.tag;
+    info.scalar      = head.scalar;
+    info.vd_head     = head.vd_head;
+    info.vs1_head    = head.vs1_head;
+    info.vs2_head    = head.vs2_head;
+    info.nsteps      = nsteps;
+    if (head.ew16) begin
+      info.last_lanes = (head.count[1:0] == '0) ? LaneCntW'(4) : LaneCntW'(head.count[1:0]);
+    end else begin
+      info.last_lanes = (head.count[2:0] == '0) ? LaneCntW'(8) : LaneCntW'(head.count[2:0]);
+    end
+    return info;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Registers (voted outputs) and their next values
   // ---------------------------------------------------------------------------
-  chan_ctl_t                  chan_ctl_q           [CHANNELS];
-  // Decoded command, loaded when the channel starts.
-  cmd_info_t                  chan_info_q          [CHANNELS];
-  // Operand ranges: the reserved ranges while waiting, the running command's
-  // once started.
-  cmd_ranges_t                chan_ranges_q        [CHANNELS];
+  chan_ctl_t                  chan_ctl_q          [CHANNELS];
+  // The running command's fields, from its corrected FIFO head.
+  cmd_info_t                  chan_info           [CHANNELS];
+  logic                       pick_dirty;
   logic                       cand_valid_q;
   logic                       cand_valid_d;
   cand_t                      cand_q;
@@ -196,7 +247,7 @@ module iv_scheduler
   fe_event_t                  fe_event_d;
 
   // Per-channel views, also observed by the bound checker.
-  chan_state_e                chan_state_q         [CHANNELS];
+  chan_state_e                chan_state_q        [CHANNELS];
   logic        [CHANNELS-1:0] chan_in_seq_q;
   logic        [CHANNELS-1:0] chan_all_issued_q;
 
@@ -211,7 +262,7 @@ module iv_scheduler
   logic                       cand_reserved;
   logic        [CHANNELS-1:0] cand_younger_than;
   // Age matrix rows: chan_older_q[i][j] is resv_q.older[i][j].
-  logic        [CHANNELS-1:0] chan_older_q         [CHANNELS];
+  logic        [CHANNELS-1:0] chan_older_q        [CHANNELS];
 
   logic        [CHANNELS-1:0] start_request;
   logic        [CHANNELS-1:0] slice_request;
@@ -220,8 +271,6 @@ module iv_scheduler
   logic                       ctx_handshake;
 
   logic        [CHANNELS-1:0] chan_ctl_mismatch;
-  logic        [CHANNELS-1:0] chan_info_mismatch;
-  logic        [CHANNELS-1:0] chan_ranges_mismatch;
   logic                       resv_mismatch;
   logic                       cand_valid_mismatch;
   logic                       cand_mismatch;
@@ -243,8 +292,10 @@ module iv_scheduler
   assign start_pick  = rr_pick(start_request, start_ptr_q);
   assign start_ptr_d = next_chan(start_pick.chan);
 
+  assign pick_dirty  = |(start_pick.onehot & fifo_sched_head_dirty_i & ~fifo_sched_head_ecc_err_i);
+
   always_comb begin
-    cand_valid_d = init_done_i && start_pick.found;
+    cand_valid_d = init_done_i && start_pick.found && !pick_dirty;
     cand_d.chan = start_pick.chan;
     cand_d.ecc_err = |(fifo_sched_head_ecc_err_i & start_pick.onehot);
   end
@@ -304,7 +355,7 @@ module iv_scheduler
   always_comb begin
     sched_seq_ctx_valid_o     = slice_pick.found;
     sched_seq_ctx_o.chan      = slice_pick.chan;
-    sched_seq_ctx_o.info      = chan_info_q[slice_pick.chan[ChanIdxW-1:0]];
+    sched_seq_ctx_o.info      = chan_info[slice_pick.chan[ChanIdxW-1:0]];
     sched_seq_ctx_o.next_step = chan_ctl_q[slice_pick.chan[ChanIdxW-1:0]].next_step;
   end
 
@@ -327,9 +378,9 @@ module iv_scheduler
 
     chan_ctl_t             ctl_d;
     logic                  ctl_en;
-    logic                  info_en;
-    logic                  ranges_en;
     logic                  verdict_hit;
+    logic                  dp_abort_hit;
+    logic                  gs_abort_hit;
     logic                  start_hit;
     logic                  reject_hit;
     logic                  wait_hit;
@@ -354,21 +405,23 @@ module iv_scheduler
     assign running = (chan_state_q[chan_idx] == CH_ACTIVE) ||
                      (chan_state_q[chan_idx] == CH_ABORTING);
 
-    // The verdict counts only while the channel still waits for it.
+    // The verdict counts only while the channel still waits for it, and not
+    // in a cycle the checker cancels (a range it compared against came from
+    // a dirty head or from a register with a parity error).
     assign verdict_hit = cand_valid_q && (cand_q.chan == ChanId) &&
-                         (chan_state_q[chan_idx] == CH_WAITING);
+                         (chan_state_q[chan_idx] == CH_WAITING) && !chk_sched_cancel_i;
     assign start_hit = verdict_hit && (chk_sched_verdict_i == CHK_START);
     assign reject_hit = verdict_hit && (chk_sched_verdict_i == CHK_REJECT);
     assign wait_hit = verdict_hit && (chk_sched_verdict_i == CHK_WAIT);
-    assign zero_done = start_hit && (chk_sched_info_i.nsteps == '0);
+    assign zero_done = start_hit && chk_sched_zero_i;
 
     assign ctx_hit = ctx_handshake && slice_pick.onehot[chan_idx];
     assign rpt_hit = seq_sched_rpt_valid_i && (seq_sched_rpt_i.chan == ChanId);
     // Either abort source may name this channel; the two name different
     // channels when they pulse together.
-    assign abort_hit = ((dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId)) ||
-                        (gs_sched_abort_valid_i && (gs_sched_abort_chan_i == ChanId))) &&
-                       (chan_state_q[chan_idx] == CH_ACTIVE);
+    assign dp_abort_hit = dp_sched_abort_valid_i && (dp_sched_abort_chan_i == ChanId);
+    assign gs_abort_hit = gs_sched_abort_valid_i && (gs_sched_abort_chan_i == ChanId);
+    assign abort_hit = (dp_abort_hit || gs_abort_hit) && (chan_state_q[chan_idx] == CH_ACTIVE);
     assign write_hit = wq_sched_write_valid_i && (wq_sched_write_chan_i == ChanId) && running;
     assign flag_hit = wq_sched_flag_valid_i && (wq_sched_flag_chan_i == ChanId) && running;
     assign retire_hit = wq_sched_retire_valid_i && (wq_sched_retire_chan_i == ChanId) && running;
@@ -425,17 +478,21 @@ module iv_scheduler
           end
         end
         CH_WAITING: begin
+          // The tag and the step count come from the corrected head; the
+          // verdict only picks which of the registers load.
           if (start_hit) begin
-            ctl_d.tag        = chk_sched_info_i.tag;
-            ctl_d.next_step  = '0;
-            ctl_d.written    = '0;
+            ctl_d.tag = fifo_sched_head_fixed_i[chan_idx].tag;
+            ctl_d.nsteps = head_nsteps(fifo_sched_head_fixed_i[chan_idx].count,
+                                       fifo_sched_head_fixed_i[chan_idx].ew16);
+            ctl_d.next_step = '0;
+            ctl_d.written = '0;
             ctl_d.all_issued = 1'b0;
             // A zero count retires at once, with no pool access.
-            ctl_d.state      = zero_done ? CH_IDLE : CH_ACTIVE;
+            ctl_d.state = zero_done ? CH_IDLE : CH_ACTIVE;
           end else if (reject_hit) begin
-            ctl_d.tag         = chk_sched_info_i.tag;
+            ctl_d.tag         = fifo_sched_head_fixed_i[chan_idx].tag;
             ctl_d.err_code    = chk_sched_err_i;
-            ctl_d.err_tag     = chk_sched_info_i.tag;
+            ctl_d.err_tag     = fifo_sched_head_fixed_i[chan_idx].tag;
             ctl_d.err_written = '0;
             ctl_d.state       = CH_HALTED;
           end else if (!fifo_sched_head_valid_i[chan_idx]) begin
@@ -444,7 +501,7 @@ module iv_scheduler
         end
         CH_ACTIVE, CH_ABORTING: begin
           if (retire_abort) begin
-            ctl_d.err_code    = ERR_UNCORRECTABLE;
+            ctl_d.err_code    = chan_ctl_q[chan_idx].abort_code;
             ctl_d.err_tag     = chan_ctl_q[chan_idx].tag;
             ctl_d.err_written = written_now;
             ctl_d.state       = CH_HALTED;
@@ -452,7 +509,8 @@ module iv_scheduler
             // The next head, if any, is visible after the pop: idle for a cycle.
             ctl_d.state = CH_IDLE;
           end else if (abort_hit) begin
-            ctl_d.state = CH_ABORTING;
+            ctl_d.state      = CH_ABORTING;
+            ctl_d.abort_code = dp_abort_hit ? dp_sched_abort_code_i : gs_sched_abort_code_i;
           end
         end
         CH_HALTED: begin
@@ -476,12 +534,8 @@ module iv_scheduler
                          (chan_state_q[chan_idx] > CH_HALTED);
     assign ctl_en = ctx_hit || rpt_hit || write_hit || flag_hit ||
                     fe_sched_clear_flags_i[chan_idx] || verdict_hit || retire_hit || state_event;
-    // Every verdict loads the candidate's decoded fields and ranges. The
-    // first WAIT reserves the ranges; later verdicts of the same head load
-    // the same values again, since the head cannot change while it waits.
-    // A rejected command's fields are never read: the channel is halted.
-    assign info_en = verdict_hit;
-    assign ranges_en = verdict_hit;
+    // The first WAIT reserves the head's ranges: the checker reads them from
+    // the head itself, which cannot change while the channel waits.
     assign resv_take[chan_idx] = wait_hit && !chan_reserved_q[chan_idx];
     // A reservation ends when the channel leaves WAITING: START, REJECT or
     // the head going away.
@@ -498,27 +552,6 @@ module iv_scheduler
         .mismatch_o(chan_ctl_mismatch[chan_idx])
     );
 
-    iv_tmr_reg #(
-        .WIDTH($bits(cmd_info_t))
-    ) u_info (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (info_en),
-        .d_i       (chk_sched_info_i),
-        .q_o       (chan_info_q[chan_idx]),
-        .mismatch_o(chan_info_mismatch[chan_idx])
-    );
-
-    iv_tmr_reg #(
-        .WIDTH($bits(cmd_ranges_t))
-    ) u_ranges (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (ranges_en),
-        .d_i       (chk_sched_ranges_i),
-        .q_o       (chan_ranges_q[chan_idx]),
-        .mismatch_o(chan_ranges_mismatch[chan_idx])
-    );
 
     assign sched_fifo_pop_o[chan_idx] = reject_hit || zero_done || retire_hit;
     assign sched_fifo_flush_o[chan_idx] = halt_flush;
@@ -528,15 +561,18 @@ module iv_scheduler
     assign fe_event_d.flag[chan_idx] = |(flag_set & ~flags_kept);
 
     assign sched_chk_active_o[chan_idx] = running;
-    // The checker reads only the ranges of channels marked active or reserved.
-    assign sched_chk_ranges_o[chan_idx] = chan_ranges_q[chan_idx];
     // Reservations older than the candidate's, or all of them when the
     // candidate holds none; never the candidate itself. From flops only.
     assign sched_chk_reserved_o[chan_idx] = chan_reserved_q[chan_idx] &&
                                             (cand_q.chan != ChanId) &&
                                             (!cand_reserved || cand_younger_than[chan_idx]);
     assign sched_seq_abort_o[chan_idx] = (chan_state_q[chan_idx] == CH_ABORTING);
-    assign sched_dp_info_o[chan_idx] = chan_info_q[chan_idx];
+    // A head with a correctable upset reads corrected here in every cycle;
+    // the fields are meaningful while the channel runs.
+    assign chan_info[chan_idx] = head_info(
+        fifo_sched_head_fixed_i[chan_idx], chan_ctl_q[chan_idx].nsteps
+    );
+    assign sched_dp_info_o[chan_idx] = chan_info[chan_idx];
 
     assign sched_fe_status_o[chan_idx].state = chan_ctl_q[chan_idx].state;
     assign sched_fe_status_o[chan_idx].err_code = chan_ctl_q[chan_idx].err_code;
@@ -620,8 +656,7 @@ module iv_scheduler
   assign sched_fe_error_o = fe_event_q.error;
   assign sched_fe_flag_o = fe_event_q.flag;
 
-  assign tmr_mismatch_o = (|chan_ctl_mismatch) || (|chan_info_mismatch) ||
-                          (|chan_ranges_mismatch) || resv_mismatch || cand_valid_mismatch ||
+  assign tmr_mismatch_o = (|chan_ctl_mismatch) || resv_mismatch || cand_valid_mismatch ||
                           cand_mismatch || start_ptr_mismatch || slice_ptr_mismatch ||
                           fe_event_mismatch;
 

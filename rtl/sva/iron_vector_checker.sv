@@ -26,7 +26,9 @@ module iron_vector_checker
     input logic         [CHANNELS-1:0] fifo_sched_head_valid,
     input chan_status_t                sched_fe_status      [CHANNELS],
     input logic                        sched_chk_valid,
-    input logic         [   ChanW-1:0] sched_chk_chan
+    input logic         [   ChanW-1:0] sched_chk_chan,
+    input logic         [CHANNELS-1:0] fifo_sched_head_dirty,
+    input logic                        chk_sched_cancel
 );
 
   localparam int unsigned ScrubBound = 8;
@@ -116,12 +118,17 @@ module iron_vector_checker
 
   // Start decision within StartBound cycles of a command reaching its FIFO
   // head, when no other channel competes for the start check and no command
-  // runs that it could conflict with.
+  // runs that it could conflict with. Every cycle whose decision a dirty head
+  // cancelled (the pick of its own dirty head, or a cancelled check) adds one
+  // cycle to the bound; a cancelled check is not a decision.
   localparam int unsigned StartBound = 3;
 
   logic [CHANNELS-1:0] start_pending;
   logic [CHANNELS-1:0] start_alone;
-  logic [         3:0] start_wait_q  [CHANNELS];
+  logic [CHANNELS-1:0] start_decided;
+  logic [CHANNELS-1:0] start_cancelled;
+  logic [         3:0] start_wait_q    [CHANNELS];
+  logic [         3:0] start_lost_q    [CHANNELS];
 
   always_comb begin
     for (int chan = 0; chan < CHANNELS; chan++) begin
@@ -131,6 +138,9 @@ module iron_vector_checker
     for (int chan = 0; chan < CHANNELS; chan++) begin
       start_alone[chan] = start_pending[chan] && ((start_pending & ~(CHANNELS'(1) << chan)) == '0) &&
           (sched_chk_active == '0);
+      start_decided[chan] = sched_chk_valid && (32'(sched_chk_chan) == chan) && !chk_sched_cancel;
+      start_cancelled[chan] = fifo_sched_head_dirty[chan] ||
+          (sched_chk_valid && (32'(sched_chk_chan) == chan) && chk_sched_cancel);
     end
   end
 
@@ -138,18 +148,21 @@ module iron_vector_checker
     always_ff @(posedge clk_i or negedge rst_sync_n) begin
       if (!rst_sync_n) begin
         start_wait_q[chan] <= '0;
-      end else if (start_alone[chan] &&
-                   !(sched_chk_valid && (32'(sched_chk_chan) == chan)) &&
-                   (start_wait_q[chan] != '1)) begin
+        start_lost_q[chan] <= '0;
+      end else if (start_alone[chan] && !start_decided[chan] && (start_wait_q[chan] != '1)) begin
         start_wait_q[chan] <= start_wait_q[chan] + 4'd1;
-      end else if (!start_alone[chan] || (sched_chk_valid && (32'(sched_chk_chan) == chan))) begin
+        if (start_cancelled[chan] && (start_lost_q[chan] != '1)) begin
+          start_lost_q[chan] <= start_lost_q[chan] + 4'd1;
+        end
+      end else if (!start_alone[chan] || start_decided[chan]) begin
         start_wait_q[chan] <= '0;
+        start_lost_q[chan] <= '0;
       end
     end
 
     a_start_decision_bound :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        start_wait_q[chan] <= 4'(StartBound));
+        5'(start_wait_q[chan]) <= 5'(StartBound) + 5'(start_lost_q[chan]));
   end
 
   // Consecutive cycles a requester has waited; a request may be withdrawn
@@ -232,5 +245,7 @@ bind iron_vector iron_vector_checker #(
     .fifo_sched_head_valid(fifo_sched_head_valid),
     .sched_fe_status      (sched_fe_status),
     .sched_chk_valid      (sched_chk_valid),
-    .sched_chk_chan       (sched_chk_chan)
+    .sched_chk_chan       (sched_chk_chan),
+    .fifo_sched_head_dirty(fifo_sched_head_dirty),
+    .chk_sched_cancel     (chk_sched_cancel)
 );

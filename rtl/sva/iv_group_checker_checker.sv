@@ -11,6 +11,7 @@ module iv_group_checker_checker
     input logic clk_i,
     input logic rst_ni,
     input cmd_t fifo_chk_head_i[CHANNELS],
+    input logic [CHANNELS-1:0] fifo_chk_head_dirty_i,
     input logic sched_chk_pick_valid_i,
     input logic [CHANNELS-1:0] sched_chk_pick_onehot_i,
     input logic sched_chk_valid_i,
@@ -18,11 +19,14 @@ module iv_group_checker_checker
     input logic sched_chk_ecc_err_i,
     input logic [CHANNELS-1:0] sched_chk_active_i,
     input logic [CHANNELS-1:0] sched_chk_reserved_i,
-    input cmd_ranges_t sched_chk_ranges_i[CHANNELS],
+    input cmd_ranges_t chk_obs_ranges_o[CHANNELS],
+    input logic [CHANNELS-1:0] chan_ok,
     input chk_verdict_e chk_sched_verdict_o,
     input err_e chk_sched_err_o,
-    input cmd_info_t chk_sched_info_o,
-    input cmd_ranges_t chk_sched_ranges_o,
+    input logic chk_sched_cancel_o,
+    input logic chk_sched_zero_o,
+    input logic cand_parity_err,
+    input cmd_ranges_t cand_ranges,
     input logic fe_chk_win_we_i,
     input logic [ChanW-1:0] fe_chk_win_chan_i,
     input logic fe_chk_win_sel_i,
@@ -87,13 +91,11 @@ module iv_group_checker_checker
     end
   end
 
-  // Decoded outputs of the previous cycle (the reset value during reset).
-  cmd_info_t   info_prev_q;
+  // Decoded candidate of the previous cycle (the reset value during reset).
   cmd_ranges_t ranges_prev_q;
 
   always_ff @(posedge clk_i) begin
-    info_prev_q   <= chk_sched_info_o;
-    ranges_prev_q <= chk_sched_ranges_o;
+    ranges_prev_q <= cand_ranges;
   end
 
   // ---------------------------------------------------------------------------
@@ -128,6 +130,9 @@ module iv_group_checker_checker
   err_e ref_err;
 
   assign cand = cand_cmd_q;
+  // The tag plays no part in the checks.
+  logic unused_cand_tag;
+  assign unused_cand_tag = ^cand.tag;
 
   function automatic logic spans_meet(longint unsigned head_a, longint unsigned tail_a,
                                       longint unsigned head_b, longint unsigned tail_b);
@@ -261,17 +266,17 @@ module iv_group_checker_checker
           (int'(sched_chk_chan_i) != chan)) begin
         for (int unsigned opnd = OpndVs1; opnd <= OpndVs2; opnd++) begin
           if (ref_used[opnd] && range_meets(
-                  ref_head[opnd], ref_tail[opnd], sched_chk_ranges_i[chan].vd
+                  ref_head[opnd], ref_tail[opnd], chk_obs_ranges_o[chan].vd
               )) begin
             ref_chan_meets = 1'b1;
           end
         end
         if (ref_used[OpndVd] && (range_meets(
-                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vd
+                ref_head[OpndVd], ref_tail[OpndVd], chk_obs_ranges_o[chan].vd
             ) || range_meets(
-                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vs1
+                ref_head[OpndVd], ref_tail[OpndVd], chk_obs_ranges_o[chan].vs1
             ) || range_meets(
-                ref_head[OpndVd], ref_tail[OpndVd], sched_chk_ranges_i[chan].vs2
+                ref_head[OpndVd], ref_tail[OpndVd], chk_obs_ranges_o[chan].vs2
             ))) begin
           ref_chan_meets = 1'b1;
         end
@@ -284,15 +289,15 @@ module iv_group_checker_checker
           end
         end
         if (out_ranges_meet(
-                chk_sched_ranges_o.vs1, sched_chk_ranges_i[chan].vd
+                cand_ranges.vs1, chk_obs_ranges_o[chan].vd
             ) || out_ranges_meet(
-                chk_sched_ranges_o.vs2, sched_chk_ranges_i[chan].vd
+                cand_ranges.vs2, chk_obs_ranges_o[chan].vd
             ) || out_ranges_meet(
-                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vd
+                cand_ranges.vd, chk_obs_ranges_o[chan].vd
             ) || out_ranges_meet(
-                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vs1
+                cand_ranges.vd, chk_obs_ranges_o[chan].vs1
             ) || out_ranges_meet(
-                chk_sched_ranges_o.vd, sched_chk_ranges_i[chan].vs2
+                cand_ranges.vd, chk_obs_ranges_o[chan].vs2
             )) begin
           out_hazard = 1'b1;
         end
@@ -327,11 +332,10 @@ module iv_group_checker_checker
   logic start_ranges_match;
   logic start_info_match;
   range_t out_range[NumOpnd];
-  longint unsigned ref_last_lanes;
 
-  assign out_range[OpndVd]  = chk_sched_ranges_o.vd;
-  assign out_range[OpndVs1] = chk_sched_ranges_o.vs1;
-  assign out_range[OpndVs2] = chk_sched_ranges_o.vs2;
+  assign out_range[OpndVd]  = cand_ranges.vd;
+  assign out_range[OpndVs1] = cand_ranges.vs1;
+  assign out_range[OpndVs2] = cand_ranges.vs2;
 
   always_comb begin
     start_ranges_match = 1'b1;
@@ -344,17 +348,8 @@ module iv_group_checker_checker
         start_ranges_match = 1'b0;
       end
     end
-    ref_last_lanes = longint'(cand.count) - (count_regs - 1) * lanes;
-    start_info_match = (int'(chk_sched_info_o.exe) == int'(cand.opcode) - 1) &&
-        (chk_sched_info_o.ew16 == cand.ew16) && (chk_sched_info_o.tag == cand.tag) &&
-        (chk_sched_info_o.scalar_form == cand.scalar_form) &&
-        (chk_sched_info_o.scalar == cand.scalar) && (chk_sched_info_o.vd_head == cand.vd_head) &&
-        (chk_sched_info_o.vs1_head == cand.vs1_head) &&
-        (chk_sched_info_o.vs2_head == cand.vs2_head) &&
-        (longint'(chk_sched_info_o.nsteps) == count_regs);
-    if ((cand.count != '0) && (longint'(chk_sched_info_o.last_lanes) != ref_last_lanes)) begin
-      start_info_match = 1'b0;
-    end
+    // The zero-count flag the scheduler retires a START with at once.
+    start_info_match = (chk_sched_zero_o == (cand.count == '0));
   end
 
   // ---------------------------------------------------------------------------
@@ -407,17 +402,37 @@ module iv_group_checker_checker
     for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
       if (sched_chk_active_i[chan] && (out_ranges_meet(
               '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
-              sched_chk_ranges_i[chan].vd
+              chk_obs_ranges_o[chan].vd
           ) || out_ranges_meet(
               '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
-              sched_chk_ranges_i[chan].vs1
+              chk_obs_ranges_o[chan].vs1
           ) || out_ranges_meet(
               '{valid: 1'b1, head: fe_chk_query_addr_i, tail: fe_chk_query_addr_i},
-              sched_chk_ranges_i[chan].vs2
+              chk_obs_ranges_o[chan].vs2
           ))) begin
         ref_query_hit = 1'b1;
       end
+      // Ranges not known good this cycle refuse the write.
+      if (sched_chk_active_i[chan] && !chan_ok[chan]) begin
+        ref_query_hit = 1'b1;
+      end
     end
+  end
+
+  // Why a check may be cancelled: an odd candidate register, or a channel
+  // whose ranges it compares against with a dirty head, or tails that are
+  // stale or odd.
+  logic cancel_ref;
+
+  always_comb begin
+    cancel_ref = cand_parity_err;
+    for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+      if ((sched_chk_active_i[chan] || sched_chk_reserved_i[chan]) &&
+          (int'(sched_chk_chan_i) != chan) && !chan_ok[chan]) begin
+        cancel_ref = 1'b1;
+      end
+    end
+    cancel_ref = cancel_ref && sched_chk_valid_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -467,21 +482,29 @@ module iv_group_checker_checker
   // The property the engine's freedom from conflicts and deadlock rests on.
   a_start_no_hazard :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      verdict_start |-> !(ref_hazard || out_hazard));
+      verdict_start && !chk_sched_cancel_o |-> !(ref_hazard || out_hazard));
 
   a_verdict_as_reference :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      sched_chk_valid_i |-> (chk_sched_verdict_o == ref_verdict));
+      sched_chk_valid_i && !chk_sched_cancel_o |-> (chk_sched_verdict_o == ref_verdict));
 
   a_error_as_reference :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      sched_chk_valid_i |-> (chk_sched_err_o == ref_err));
+      sched_chk_valid_i && !chk_sched_cancel_o |-> (chk_sched_err_o == ref_err));
+
+  a_cancel_as_reference :
+  assert property (@(posedge clk_i) disable iff (reset_active) chk_sched_cancel_o == cancel_ref);
+
+  // A channel's ranges are not good in a cycle its head is dirty.
+  a_dirty_not_ok :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      (chan_ok & fifo_chk_head_dirty_i) == '0);
+
+  c_cancel :
+  cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_cancel_o);
 
   a_start_ranges :
   assert property (@(posedge clk_i) disable iff (reset_active) verdict_start |-> start_ranges_match);
-
-  a_start_info :
-  assert property (@(posedge clk_i) disable iff (reset_active) verdict_start |-> start_info_match);
 
   a_windows :
   assert property (@(posedge clk_i) disable iff (reset_active) &windows_match);
@@ -499,16 +522,15 @@ module iv_group_checker_checker
   assert property (@(posedge clk_i) disable iff (reset_active)
       sched_chk_valid_i && verdict_wait |-> start_ranges_match);
 
-  a_wait_info :
+  a_zero_flag :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      sched_chk_valid_i && verdict_wait |-> start_info_match);
+      sched_chk_valid_i |-> start_info_match);
 
   // The decode is loaded in the pick cycle only: without a pick the decoded
   // fields hold, whatever the pick lines carry.
   a_decode_holds_without_pick :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      !pick_prev_q |-> (chk_sched_info_o == info_prev_q) &&
-      (chk_sched_ranges_o == ranges_prev_q));
+      !pick_prev_q |-> (cand_ranges == ranges_prev_q));
 
   c_start :
   cover property (@(posedge clk_i) disable iff (reset_active) verdict_start);
@@ -518,7 +540,7 @@ module iv_group_checker_checker
 
   c_start_in_place :
   cover property (@(posedge clk_i) disable iff (reset_active)
-      verdict_start && ref_elementwise && chk_sched_ranges_o.vd.valid &&
+      verdict_start && ref_elementwise && cand_ranges.vd.valid &&
       (cand.vd_head == cand.vs1_head));
 
   // Gather and scatter: starts, a zero scalar

@@ -11,7 +11,8 @@ module iv_scheduler_checker
     input logic                        rst_ni,
     input logic                        init_done_i,
     input logic         [CHANNELS-1:0] fifo_sched_head_valid_i,
-    input cmd_t                        fifo_sched_head_i        [CHANNELS],
+    input cmd_t                        fifo_sched_head_fixed_i  [CHANNELS],
+    input logic         [CHANNELS-1:0] fifo_sched_head_dirty_i,
     input logic         [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
     input logic         [CHANNELS-1:0] sched_fifo_pop_o,
     input logic         [CHANNELS-1:0] sched_fifo_flush_o,
@@ -22,11 +23,10 @@ module iv_scheduler_checker
     input logic                        sched_chk_ecc_err_o,
     input err_e                        chk_sched_err_i,
     input chk_verdict_e                chk_sched_verdict_i,
-    input cmd_info_t                   chk_sched_info_i,
+    input logic                        chk_sched_cancel_i,
+    input logic                        chk_sched_zero_i,
     input logic         [CHANNELS-1:0] sched_chk_active_o,
     input logic         [CHANNELS-1:0] sched_chk_reserved_o,
-    input cmd_ranges_t                 chk_sched_ranges_i,
-    input cmd_ranges_t                 sched_chk_ranges_o       [CHANNELS],
     input logic                        sched_seq_ctx_valid_o,
     input slice_ctx_t                  sched_seq_ctx_o,
     input logic                        seq_sched_ctx_ready_i,
@@ -34,8 +34,10 @@ module iv_scheduler_checker
     input slice_rpt_t                  seq_sched_rpt_i,
     input logic                        dp_sched_abort_valid_i,
     input logic         [   ChanW-1:0] dp_sched_abort_chan_i,
+    input err_e                        dp_sched_abort_code_i,
     input logic                        gs_sched_abort_valid_i,
     input logic         [   ChanW-1:0] gs_sched_abort_chan_i,
+    input err_e                        gs_sched_abort_code_i,
     input logic                        wq_sched_retire_valid_i,
     input logic         [   ChanW-1:0] wq_sched_retire_chan_i,
     input logic                        wq_sched_retire_aborted_i,
@@ -73,6 +75,82 @@ module iv_scheduler_checker
         ranges_overlap(cmd_b.vd, cmd_a.vs2);
   endfunction
 
+  // Reference decode of a command, written from the command format: the
+  // operand ranges of the start-check table and the decoded fields.
+  function automatic longint group_regs(input longint elements, input longint lanes);
+    return (elements + lanes - 1) / lanes;
+  endfunction
+
+  function automatic range_t ref_range(input logic used, input logic [RegAddrW-1:0] head,
+                                       input longint regs);
+    range_t value;
+    value.valid = used && (regs != 0);
+    value.head  = head;
+    value.tail  = RegAddrW'(longint'(head) + regs - 1);
+    return value;
+  endfunction
+
+  function automatic cmd_ranges_t ref_ranges(input cmd_t cmd);
+    cmd_ranges_t value;
+    longint lanes;
+    longint count_regs;
+    longint scalar_regs;
+    longint index_regs;
+    logic unused_fields;
+    unused_fields = ^{cmd.rsvd_hi, cmd.tag, cmd.rsvd_lo};
+    lanes = cmd.ew16 ? 4 : 8;
+    count_regs = group_regs(longint'(cmd.count), lanes);
+    scalar_regs = group_regs(longint'(cmd.scalar), lanes);
+    index_regs = group_regs(longint'(cmd.count), 4);
+    value = '0;
+    case (cmd.opcode)
+      OP_ADD, OP_SUB, OP_MUL, OP_AXPY: begin
+        value.vd = ref_range(1'b1, cmd.vd_head, count_regs);
+        value.vs1 = ref_range(1'b1, cmd.vs1_head, count_regs);
+        value.vs2 =
+            ref_range(!cmd.scalar_form || (cmd.opcode == OP_AXPY), cmd.vs2_head, count_regs);
+      end
+      OP_DOT: begin
+        value.vd  = ref_range(1'b1, cmd.vd_head, (cmd.count != '0) ? 1 : 0);
+        value.vs1 = ref_range(1'b1, cmd.vs1_head, count_regs);
+        value.vs2 = ref_range(!cmd.scalar_form, cmd.vs2_head, count_regs);
+      end
+      OP_GATHER: begin
+        value.vd  = ref_range(1'b1, cmd.vd_head, count_regs);
+        value.vs1 = ref_range(cmd.count != '0, cmd.vs1_head, scalar_regs);
+        value.vs2 = ref_range(1'b1, cmd.vs2_head, index_regs);
+      end
+      OP_SCATTER: begin
+        value.vd  = ref_range(cmd.count != '0, cmd.vd_head, scalar_regs);
+        value.vs1 = ref_range(1'b1, cmd.vs1_head, count_regs);
+        value.vs2 = ref_range(1'b1, cmd.vs2_head, index_regs);
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic cmd_info_t ref_info(input cmd_t cmd);
+    cmd_info_t value;
+    longint lanes;
+    longint steps;
+    logic unused_rsvd;
+    unused_rsvd = ^{cmd.rsvd_hi, cmd.rsvd_lo};
+    lanes = cmd.ew16 ? 4 : 8;
+    steps = group_regs(longint'(cmd.count), lanes);
+    value.exe = exe_e'((cmd.opcode >= OP_ADD && cmd.opcode <= OP_SCATTER) ? cmd.opcode - 6'd1 : 6'd0);
+    value.ew16 = cmd.ew16;
+    value.scalar_form = cmd.scalar_form;
+    value.tag = cmd.tag;
+    value.scalar = cmd.scalar;
+    value.vd_head = cmd.vd_head;
+    value.vs1_head = cmd.vs1_head;
+    value.vs2_head = cmd.vs2_head;
+    value.nsteps = StepW'(steps);
+    value.last_lanes = LaneCntW'((cmd.count == '0) ? lanes : longint'(cmd.count) - (steps - 1) * lanes);
+    return value;
+  endfunction
+
   logic checks_off;
   logic armed_unused;
 
@@ -88,6 +166,7 @@ module iv_scheduler_checker
   // temporal properties on generate-local signals and unpacked-array elements.
   logic                                         ctx_handshake;
   logic                                         verdict_live;
+  logic                                         verdict_pending;
   chan_state_e  [   CHANNELS-1:0]               state_now;
   cmd_info_t    [   CHANNELS-1:0]               info_now;
   cmd_t         [   CHANNELS-1:0]               head_now;
@@ -135,6 +214,8 @@ module iv_scheduler_checker
   logic                                         init_done_prev_q;
   logic         [   CHANNELS-1:0]               in_seq_prev_q;
   cmd_info_t                                    chk_info_prev_q;
+  cmd_ranges_t                                  cand_ranges_ref;
+  err_e         [   CHANNELS-1:0]               abort_code_ref_q;
   err_e                                         chk_err_prev_q;
   logic         [       TagW-1:0]               cand_tag_prev_q;
   // The candidate under check: the head picked in the previous cycle,
@@ -154,15 +235,18 @@ module iv_scheduler_checker
   assign ctx_handshake = sched_seq_ctx_valid_o && seq_sched_ctx_ready_i;
   assign in_seq_all = MaxChannels'(chan_in_seq_q);
   assign all_issued_all = MaxChannels'(chan_all_issued_q);
-  assign verdict_live = sched_chk_valid_o && (32'(sched_chk_chan_o) < CHANNELS) &&
+  // A cancelled check applies nothing.
+  assign verdict_pending = sched_chk_valid_o && (32'(sched_chk_chan_o) < CHANNELS) &&
       (state_now[sched_chk_chan_o] == CH_WAITING);
+  assign verdict_live = verdict_pending && !chk_sched_cancel_i;
+  assign cand_ranges_ref = ref_ranges(cand_cmd_q);
 
   for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_view
     localparam logic [ChanW-1:0] ChanId = ChanW'(chan_idx);
 
     assign state_now[chan_idx] = chan_state_q[chan_idx];
     assign info_now[chan_idx] = sched_dp_info_o[chan_idx];
-    assign head_now[chan_idx] = fifo_sched_head_i[chan_idx];
+    assign head_now[chan_idx] = fifo_sched_head_fixed_i[chan_idx];
     assign status_now[chan_idx] = sched_fe_status_o[chan_idx];
     assign running[chan_idx] = (chan_state_q[chan_idx] == CH_ACTIVE) ||
         (chan_state_q[chan_idx] == CH_ABORTING);
@@ -188,7 +272,7 @@ module iv_scheduler_checker
         (flag_hit[chan_idx] ? wq_sched_flags_i : '0);
     assign flag_event_expected[chan_idx] = |(flags_expected[chan_idx] & ~flags_kept[chan_idx]);
 
-    assign ranges_now[chan_idx] = sched_chk_ranges_o[chan_idx];
+    assign ranges_now[chan_idx] = ref_ranges(head_now[chan_idx]);
     assign cand_self[chan_idx] = (sched_chk_chan_o == ChanId);
     assign resv_take_ref[chan_idx] = verdict_hit[chan_idx] &&
         (chk_sched_verdict_i == CHK_WAIT) && !resv_ref_q[chan_idx];
@@ -196,7 +280,7 @@ module iv_scheduler_checker
     assign resv_ref_d[chan_idx] = (resv_ref_q[chan_idx] || resv_take_ref[chan_idx]) &&
         !start_hit[chan_idx] && !reject_hit[chan_idx] && fifo_sched_head_valid_i[chan_idx];
     assign active_conflict[chan_idx] = running[chan_idx] && !cand_self[chan_idx] && cmds_conflict(
-        chk_sched_ranges_i, ranges_now[chan_idx]
+        cand_ranges_ref, ranges_now[chan_idx]
     );
     assign resv_ranges_match[chan_idx] = !resv_ref_q[chan_idx] ||
         (ranges_now[chan_idx] == resv_ranges_q[chan_idx]);
@@ -205,7 +289,7 @@ module iv_scheduler_checker
       assign pair_conflict[chan_idx][other_idx] = (other_idx > chan_idx) &&
           sched_chk_active_o[chan_idx] && sched_chk_active_o[other_idx] &&
           cmds_conflict(
-          sched_chk_ranges_o[chan_idx], sched_chk_ranges_o[other_idx]
+          ranges_now[chan_idx], ranges_now[other_idx]
       );
     end
   end
@@ -213,7 +297,7 @@ module iv_scheduler_checker
   always_ff @(posedge clk_i) begin
     init_done_prev_q           <= init_done_i;
     in_seq_prev_q              <= chan_in_seq_q;
-    chk_info_prev_q            <= chk_sched_info_i;
+    chk_info_prev_q            <= ref_info(cand_cmd_q);
     chk_err_prev_q             <= chk_sched_err_i;
     cand_tag_prev_q            <= cand_cmd_q.tag;
     flags_expected_prev_q      <= flags_expected;
@@ -241,6 +325,27 @@ module iv_scheduler_checker
     end
   end
 
+  // The cause of each abort, as the abort inputs gave it.
+  always_ff @(posedge clk_i) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if ((state_now[chan] == CH_ACTIVE) && abort_hit[chan]) begin
+        abort_code_ref_q[chan] <= (dp_sched_abort_valid_i && (32'(dp_sched_abort_chan_i) == chan)) ?
+            dp_sched_abort_code_i : gs_sched_abort_code_i;
+      end
+    end
+  end
+
+  // A zero-count flag from the checker agrees with the candidate's count.
+  a_zero_flag :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      verdict_live && (chk_sched_verdict_i == CHK_START) |->
+      (chk_sched_zero_i == (cand_cmd_q.count == '0)));
+
+  // A dirty, correctable head is never registered as the candidate.
+  a_dirty_pick_cancelled :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (sched_chk_pick_onehot_o & fifo_sched_head_dirty_i & ~fifo_sched_head_ecc_err_i) == '0);
+
   // Reference reservations, stamps and the ranges saved at the first WAIT.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,7 +363,7 @@ module iv_scheduler_checker
     for (int chan = 0; chan < CHANNELS; chan++) begin
       if (resv_take_ref[chan]) begin
         resv_stamp_q[chan]  <= resv_count_q;
-        resv_ranges_q[chan] <= chk_sched_ranges_i;
+        resv_ranges_q[chan] <= cand_ranges_ref;
       end
     end
   end
@@ -310,7 +415,7 @@ module iv_scheduler_checker
         ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) &&
         !chan_in_seq_q[chan_idx] && !(sched_chk_valid_o && cand_self[chan_idx]);
     // A start with steps to run; a zero count retires in its start cycle.
-    assign start_live[chan_idx] = start_hit[chan_idx] && (chk_sched_info_i.nsteps != '0);
+    assign start_live[chan_idx] = start_hit[chan_idx] && !chk_sched_zero_i;
     assign wait_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_WAIT);
     assign ranges_visible[chan_idx] = (ranges_now[chan_idx] == chk_ranges_prev_q);
     // In the cycle after its start the command is an active command, with
@@ -324,7 +429,7 @@ module iv_scheduler_checker
     pop_or_flush_prev_q  <= MaxChannels'(sched_fifo_pop_o | sched_fifo_flush_o);
     start_live_prev_q    <= start_live;
     wait_hit_prev_q      <= wait_hit;
-    chk_ranges_prev_q    <= chk_sched_ranges_i;
+    chk_ranges_prev_q    <= cand_ranges_ref;
   end
 
   // Channels that have had a slice since reset.
@@ -341,7 +446,7 @@ module iv_scheduler_checker
   // ---------------------------------------------------------------------------
   // A candidate is only ever a channel waiting for its verdict.
   a_cand_waiting :
-  assert property (@(posedge clk_i) disable iff (checks_off) sched_chk_valid_o |-> verdict_live);
+  assert property (@(posedge clk_i) disable iff (checks_off) sched_chk_valid_o |-> verdict_pending);
 
   // No command starts before the pool is zeroized.
   a_cand_after_init :
@@ -386,10 +491,17 @@ module iv_scheduler_checker
       pick_onehot_prev_q[sched_chk_chan_o]);
 
   // A pick is made whenever a channel is eligible once the pool is zeroized,
-  // so a head that reaches an idle channel is decided in the next cycle.
+  // so a head that reaches an idle channel is decided in the next cycle;
+  // only a dirty head among the eligible ones may cancel it.
   a_pick_when_eligible :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      sched_chk_pick_valid_o == (init_done_i && (|pick_eligible)));
+      sched_chk_pick_valid_o |-> (init_done_i && (|pick_eligible)));
+
+  a_pick_unless_dirty :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      init_done_i && (|pick_eligible) &&
+      ((pick_eligible & fifo_sched_head_dirty_i & ~fifo_sched_head_ecc_err_i) == '0) |->
+      sched_chk_pick_valid_o);
 
   // The candidate was eligible when picked: idle or waiting with a valid
   // head, so no abort, retire or halt could touch it between pick and check.
@@ -529,7 +641,7 @@ module iv_scheduler_checker
     assert property (@(posedge clk_i) disable iff (checks_off)
         running[chan_idx] && retire_hit[chan_idx] && wq_sched_retire_aborted_i |=>
         (state_now[chan_idx] == CH_HALTED) && sched_fe_error_o[chan_idx] &&
-        (status_now[chan_idx].err_code == ERR_UNCORRECTABLE) &&
+        (status_now[chan_idx].err_code == abort_code_ref_q[chan_idx]) &&
         (status_now[chan_idx].err_tag == tag_prev_q[chan_idx]) &&
         (status_now[chan_idx].err_written == written_with_event_prev_q[chan_idx]));
 
@@ -560,7 +672,7 @@ module iv_scheduler_checker
     a_pop_cause :
     assert property (@(posedge clk_i) disable iff (checks_off)
         sched_fifo_pop_o[chan_idx] |-> (running[chan_idx] && retire_hit[chan_idx]) ||
-        reject_hit[chan_idx] || (start_hit[chan_idx] && (chk_sched_info_i.nsteps == '0)));
+        reject_hit[chan_idx] || (start_hit[chan_idx] && chk_sched_zero_i));
 
     // The context enters the sequencer only through the handshake.
     a_in_seq_by_handshake :
@@ -579,10 +691,11 @@ module iv_scheduler_checker
         (cand_cmd_q == head_now[chan_idx]) &&
         (sched_chk_ecc_err_o == fifo_sched_head_ecc_err_i[chan_idx]));
 
-    // A start saves the decoded command and clears the progress.
+    // A start clears the progress, and the running command's fields are its
+    // head's (a zero count has left the FIFO by then).
     a_start_saves :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        start_hit[chan_idx] |=> (info_now[chan_idx] == chk_info_prev_q) &&
+        start_hit[chan_idx] |=> (!running[chan_idx] || (info_now[chan_idx] == chk_info_prev_q)) &&
         (status_now[chan_idx].tag == cand_tag_prev_q) &&
         (status_now[chan_idx].next_step == '0) && (status_now[chan_idx].written == '0));
 
@@ -663,8 +776,7 @@ module iv_scheduler_checker
   cover property (@(posedge clk_i) disable iff (checks_off) |reject_hit);
 
   c_sched_zero_count :
-  cover property (@(posedge clk_i) disable iff (checks_off)
-      (|start_hit) && (chk_sched_info_i.nsteps == '0));
+  cover property (@(posedge clk_i) disable iff (checks_off) (|start_hit) && chk_sched_zero_i);
 
   c_sched_abort :
   cover property (@(posedge clk_i) disable iff (checks_off)

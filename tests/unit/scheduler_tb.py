@@ -197,6 +197,12 @@ class SchedBench:
         # Statistics
         self.stats = {}
         self.starts_while_waiting = 0
+        # Upsets in the raw head registers: the chance per cycle that one
+        # channel's head shows one flipped bit for one cycle (the FIFO
+        # corrects it in place by the next).
+        self.upset_rate = 0.0
+        self.flip_mask = 0
+        self.prev_flip_mask = 0
 
     def count(self, key):
         self.stats[key] = self.stats.get(key, 0) + 1
@@ -207,6 +213,7 @@ class SchedBench:
         # random initial state is ever seen out of reset.
         dut.rst_ni.value = Immediate(0)
         for name in ("fifo_sched_head_valid_i", "fifo_sched_head_flat_i", "fifo_sched_head_ecc_err_i",
+                     "fifo_sched_head_flip_flat_i", "dp_sched_abort_code_i", "gs_sched_abort_code_i",
                      "seq_sched_ctx_ready_i", "seq_sched_rpt_valid_i", "seq_sched_rpt_i",
                      "dp_sched_abort_valid_i", "dp_sched_abort_chan_i", "gs_sched_abort_valid_i",
                      "gs_sched_abort_chan_i", "wq_sched_write_inc_i", "wq_sched_flag_valid_i",
@@ -276,6 +283,12 @@ class SchedBench:
                 ecc |= int(ch.fifo[0].ecc) << index
         dut.fifo_sched_head_valid_i.value = valid
         dut.fifo_sched_head_flat_i.value = heads
+        self.flip_mask = 0
+        if valid and self.rng.random() < self.upset_rate:
+            chan = self.rng.choice([index for index in range(self.channels) if (valid >> index) & 1])
+            self.flip_mask = 1 << (chan * CMD_BITS + self.rng.randrange(CMD_BITS))
+            self.count("head upset")
+        dut.fifo_sched_head_flip_flat_i.value = self.flip_mask
         dut.fifo_sched_head_ecc_err_i.value = ecc
         dut.init_done_i.value = self.init_done
         dut.seq_sched_ctx_ready_i.value = int(self.pre is None)
@@ -288,6 +301,8 @@ class SchedBench:
             getattr(dut, f"{source}_sched_abort_valid_i").value = int(item is not None)
             getattr(dut, f"{source}_sched_abort_chan_i").value = (
                 item["chan"] if item else self.rng.randrange(8))
+            getattr(dut, f"{source}_sched_abort_code_i").value = (
+                item["code"] if item else self.rng.randrange(16))
         event = self.wq_events.popleft() if self.wq_events else None
         self.driven_event = event
         write = event is not None and event["write"]
@@ -324,7 +339,8 @@ class SchedBench:
         dut = self.dut
         out = {name: int(getattr(dut, name).value) for name in (
             "sched_fifo_pop_o", "sched_fifo_flush_o", "sched_chk_valid_o", "sched_chk_chan_o",
-            "chk_sched_verdict_o", "chk_sched_err_o", "sched_seq_ctx_valid_o", "sched_seq_ctx_o",
+            "chk_sched_verdict_o", "chk_sched_err_o", "chk_sched_cancel_o",
+            "sched_seq_ctx_valid_o", "sched_seq_ctx_o",
             "sched_seq_abort_o", "sched_dp_info_flat_o", "sched_fe_status_flat_o",
             "sched_fe_done_o", "sched_fe_error_o", "sched_fe_flag_o", "sched_tmr_mismatch_o",
             "chk_tmr_mismatch_o")}
@@ -389,9 +405,15 @@ class SchedBench:
 
     def edge(self, out):
         where = f"cycle {self.cycle}"
-        # Verdict on the registered candidate.
-        if out["sched_chk_valid_o"]:
+        # Verdict on the registered candidate; a cancelled check applies
+        # nothing and happens only beside an upset head.
+        if out["sched_chk_valid_o"] and out["chk_sched_cancel_o"]:
+            assert self.flip_mask or self.prev_flip_mask, (
+                f"cycle {self.cycle}: check cancelled without an upset head")
+            self.count("check cancelled")
+        elif out["sched_chk_valid_o"]:
             self.verdict(out)
+        self.prev_flip_mask = self.flip_mask
         # The context handshake (decided before this cycle's events).
         if out["sched_seq_ctx_valid_o"] and self.pre is None:
             self.accept(unpack(out["sched_seq_ctx_o"], CTX_FIELDS))
@@ -436,6 +458,7 @@ class SchedBench:
             ch = self.chan[item["chan"]]
             assert ch.active is not None and not ch.aborting
             ch.aborting = True
+            ch.abort_code = item["code"]
             ch.last_report = None
             self.quiet(item["chan"])
             self.count("abort")
@@ -550,7 +573,7 @@ class SchedBench:
         if aborted:
             assert ch.aborting
             ch.halted = True
-            ch.err_code = model.ERR_UNCORRECTABLE
+            ch.err_code = ch.abort_code
             ch.err_tag = cmd.info["tag"]
             ch.err_written = ch.written
             self.expect_event(chan, "error")
@@ -684,8 +707,11 @@ class SchedBench:
                 source = "gs" if gs_cmd else "dp"
                 if self.abort_source_any:
                     source = rng.choice(["dp", "gs"])
+                # The cause the source reports, saved until the marker retires.
+                code = rng.choice([model.ERR_UNCORRECTABLE,
+                                   model.ERR_GS_PARITY if source == "gs" else model.ERR_ACC_ECC])
                 self.pending_aborts.append({"source": source, "chan": chan, "marker": entry,
-                                            "since": self.cycle})
+                                            "since": self.cycle, "code": code})
                 continue
             elif cmd.dot:
                 entry.update(write=int(last), last=int(last))
@@ -1232,3 +1258,30 @@ async def flag_event_only_when_new(dut):
     assert bench.stats.get("flag already set", 0) >= 20, bench.stats
     assert bench.stats.get("flag set", 0) >= len(chans), bench.stats
     assert bench.stats.get("flags cleared", 0) >= 2, bench.stats
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def head_upsets_cancel_decisions(dut):
+    """Commands on every channel over one shared region, so most checks meet a
+    hazard, while single-bit upsets hit the raw head registers (one cycle
+    each, corrected in place). Every verdict that is not cancelled matches the
+    model, so a dirty active or reserved head never lets a conflicting command
+    start; the datapath fields of every running command stay those of its
+    corrected head; some picks and checks are cancelled and all commands
+    finish, with aborts reporting their source's code."""
+    rng = random.Random(13 + stimulus_seed_plusarg())
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.upset_rate = 0.3
+    span = min(64, bench.nreg)
+    for chan in range(bench.channels):
+        for number in range(6):
+            word = command(rng, 0, span, nregs=rng.randint(1, 8))
+            poison = 0 if number == 2 else None
+            bench.chan[chan].program.append(Command(word, poison=poison))
+    await bench.run()
+    dut._log.info(f"stats {bench.stats}")
+    assert bench.stats.get("head upset", 0) >= 50, bench.stats
+    assert bench.stats.get("check cancelled", 0) >= 5, bench.stats
+    assert bench.stats.get("verdict/wait/0", 0) >= 5, bench.stats
+    assert bench.stats.get("abort", 0) >= bench.channels, bench.stats

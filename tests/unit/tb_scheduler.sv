@@ -16,6 +16,9 @@ module tb_scheduler
     // Command FIFOs
     input logic [CHANNELS-1:0] fifo_sched_head_valid_i,
     input logic [CHANNELS*CmdW-1:0] fifo_sched_head_flat_i,
+    // Bits flipped in the raw head register this cycle (an upset the FIFO
+    // corrects in place); the corrected head is fifo_sched_head_flat_i
+    input logic [CHANNELS*CmdW-1:0] fifo_sched_head_flip_flat_i,
     input logic [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
     output logic [CHANNELS-1:0] sched_fifo_pop_o,
     output logic [CHANNELS-1:0] sched_fifo_flush_o,
@@ -25,6 +28,7 @@ module tb_scheduler
     output logic [CHANNELS-1:0] sched_chk_active_o,
     output chk_verdict_e chk_sched_verdict_o,
     output err_e chk_sched_err_o,
+    output logic chk_sched_cancel_o,
     // Access sequencer
     output logic sched_seq_ctx_valid_o,
     output slice_ctx_t sched_seq_ctx_o,
@@ -36,9 +40,11 @@ module tb_scheduler
     output logic [CHANNELS*InfoW-1:0] sched_dp_info_flat_o,
     input logic dp_sched_abort_valid_i,
     input logic [ChanW-1:0] dp_sched_abort_chan_i,
+    input err_e dp_sched_abort_code_i,
     // Gather/scatter unit
     input logic gs_sched_abort_valid_i,
     input logic [ChanW-1:0] gs_sched_abort_chan_i,
+    input err_e gs_sched_abort_code_i,
     // Write queue
     input logic wq_sched_retire_valid_i,
     input logic [ChanW-1:0] wq_sched_retire_chan_i,
@@ -77,7 +83,10 @@ module tb_scheduler
 );
 
   cmd_t                        fifo_heads         [CHANNELS];
-  cmd_ranges_t                 active_ranges      [CHANNELS];
+  cmd_t                        raw_heads          [CHANNELS];
+  logic         [CHANNELS-1:0] head_dirty;
+  cmd_ranges_t                 obs_ranges         [CHANNELS];
+  logic                        zero_count;
   cmd_info_t                   dp_info            [CHANNELS];
   chan_status_t                status             [CHANNELS];
   logic         [RegAddrW-1:0] rd_base            [CHANNELS];
@@ -88,11 +97,11 @@ module tb_scheduler
   logic         [CHANNELS-1:0] pick_onehot;
   logic                        cand_ecc_err;
   logic         [CHANNELS-1:0] sched_chk_reserved;
-  cmd_info_t                   verdict_info;
-  cmd_ranges_t                 verdict_ranges;
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_flatten
     assign fifo_heads[chan] = fifo_sched_head_flat_i[chan*CmdW+:CmdW];
+    assign raw_heads[chan] = fifo_heads[chan] ^ fifo_sched_head_flip_flat_i[chan*CmdW+:CmdW];
+    assign head_dirty[chan] = |fifo_sched_head_flip_flat_i[chan*CmdW+:CmdW];
     assign sched_dp_info_flat_o[chan*InfoW+:InfoW] = dp_info[chan];
     assign sched_fe_status_flat_o[chan*StatusW+:StatusW] = status[chan];
     assign chk_fe_rd_base_flat_o[chan*RegAddrW+:RegAddrW] = rd_base[chan];
@@ -109,8 +118,9 @@ module tb_scheduler
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .fifo_sched_head_valid_i  (fifo_sched_head_valid_i),
-      .fifo_sched_head_i        (fifo_heads),
+      .fifo_sched_head_dirty_i  (head_dirty),
       .fifo_sched_head_ecc_err_i(fifo_sched_head_ecc_err_i),
+      .fifo_sched_head_fixed_i  (fifo_heads),
       .sched_fifo_pop_o         (sched_fifo_pop_o),
       .sched_fifo_flush_o       (sched_fifo_flush_o),
       .sched_chk_pick_valid_o   (pick_valid),
@@ -120,11 +130,10 @@ module tb_scheduler
       .sched_chk_ecc_err_o      (cand_ecc_err),
       .sched_chk_active_o       (sched_chk_active_o),
       .sched_chk_reserved_o     (sched_chk_reserved),
-      .sched_chk_ranges_o       (active_ranges),
       .chk_sched_verdict_i      (chk_sched_verdict_o),
       .chk_sched_err_i          (chk_sched_err_o),
-      .chk_sched_info_i         (verdict_info),
-      .chk_sched_ranges_i       (verdict_ranges),
+      .chk_sched_cancel_i       (chk_sched_cancel_o),
+      .chk_sched_zero_i         (zero_count),
       .sched_seq_ctx_valid_o    (sched_seq_ctx_valid_o),
       .sched_seq_ctx_o          (sched_seq_ctx_o),
       .seq_sched_ctx_ready_i    (seq_sched_ctx_ready_i),
@@ -134,8 +143,10 @@ module tb_scheduler
       .sched_dp_info_o          (dp_info),
       .dp_sched_abort_valid_i   (dp_sched_abort_valid_i),
       .dp_sched_abort_chan_i    (dp_sched_abort_chan_i),
+      .dp_sched_abort_code_i    (dp_sched_abort_code_i),
       .gs_sched_abort_valid_i   (gs_sched_abort_valid_i),
       .gs_sched_abort_chan_i    (gs_sched_abort_chan_i),
+      .gs_sched_abort_code_i    (gs_sched_abort_code_i),
       .wq_sched_retire_valid_i  (wq_sched_retire_valid_i),
       .wq_sched_retire_chan_i   (wq_sched_retire_chan_i),
       .wq_sched_retire_aborted_i(wq_sched_retire_aborted_i),
@@ -162,7 +173,8 @@ module tb_scheduler
   ) u_checker (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .fifo_chk_head_i        (fifo_heads),
+      .fifo_chk_head_i        (raw_heads),
+      .fifo_chk_head_dirty_i  (head_dirty),
       .sched_chk_pick_valid_i (pick_valid),
       .sched_chk_pick_onehot_i(pick_onehot),
       .sched_chk_valid_i      (sched_chk_valid_o),
@@ -170,11 +182,11 @@ module tb_scheduler
       .sched_chk_ecc_err_i    (cand_ecc_err),
       .sched_chk_active_i     (sched_chk_active_o),
       .sched_chk_reserved_i   (sched_chk_reserved),
-      .sched_chk_ranges_i     (active_ranges),
       .chk_sched_verdict_o    (chk_sched_verdict_o),
       .chk_sched_err_o        (chk_sched_err_o),
-      .chk_sched_info_o       (verdict_info),
-      .chk_sched_ranges_o     (verdict_ranges),
+      .chk_sched_cancel_o     (chk_sched_cancel_o),
+      .chk_sched_zero_o       (zero_count),
+      .chk_obs_ranges_o       (obs_ranges),
       .fe_chk_win_we_i        (fe_chk_win_we_i),
       .fe_chk_win_chan_i      (fe_chk_win_chan_i),
       .fe_chk_win_sel_i       (fe_chk_win_sel_i),
