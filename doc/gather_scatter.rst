@@ -74,24 +74,123 @@ reaches a request in its own cycle.
 Queues
 ======
 
-==========  =====  ================================  ====================  ===========
-queue       depth  entry                             TMR                   bound
-==========  =====  ================================  ====================  ===========
-index       12     decoded index word (head reg.)    whole entry           reads in
-                                                                           flight
-source      7      scatter source word (head reg.)   poison, pointers      reads in
-                                                                           flight
-response    8      back word, poison                 poison, pointers      back reads
-                                                                           from load
-descriptor  8      control; lane selects or run      control, cancel bits  its count
-                   word (one field), byte mask
-==========  =====  ================================  ====================  ===========
+==========  =====  ================================  ================================  ===========
+queue       depth  entry                             protection                        bound
+==========  =====  ================================  ================================  ===========
+index       8      decoded index word (head reg.)    parity per slot, TMR head         reads in
+                                                                                       flight
+source      7      scatter source word (head reg.)   parity per slot, TMR head         reads in
+                                                                                       flight
+response    5      back word, poison                 parity per slot                   back reads
+                                                                                       from load
+descriptor  6      lane selects or run word, byte    parity per slot; channel, read,   its count
+                   mask, entry fields                unit end and run bits TMR
+forwarding  7      assembled run word                parity per word                   GsFwdRuns
+==========  =====  ================================  ================================  ===========
 
 Front reads reserve their queue slot at load and may fill the whole queue.
 
 Back reads are counted from their load until the assembly takes their word,
 so the response queue cannot overflow. A back response that arrives when the
 queue is empty and the assembly waits for it is used in its own cycle.
+
+Why each depth (a read loaded in cycle t is granted at t + 1 at the earliest
+and its response is decoded in t + 4, so a loop from a load to the entry it
+fills is five cycles). Each is the smallest the reasoning below allows; of
+the smaller values only a source queue of 4 was run at the top level:
+
+* index, 8: the walk's back read goes first once ``IdxAhead`` = 6 index
+  words are queued or in flight, which covers the five-cycle loop; the two
+  slots above it let the fetch keep loading in the cycles the walk has no
+  read, so the port does not idle when the walk catches up.
+* source, 7: a scatter fetches a register's source word before its index
+  words, so the source queue limits how far the fetch runs ahead. A random
+  scatter's walk waits on merge reads (the write queue has priority at the
+  port), and the front reads loaded meanwhile are what keeps the port busy:
+  with 4 source slots the random int16 scatter at R = 64 (the top-level
+  latency target at the defaults) took 643 cycles against its bound of 639,
+  with 18 more idle port cycles; raising the response and descriptor queues
+  to 8 did not change that.
+* response, 5: one back read a cycle, each counted for the five cycles from
+  its load to the assembly.
+* descriptor, 6: every back read has a descriptor waiting for its response
+  for those five cycles, plus one descriptor without a read (a chunk that
+  shares the previous word, a forwarded run) so the walk does not wait.
+* forwarding, 7: fixed by the forwarding argument below (``GsFwdRuns`` =
+  ``WqDepth`` - 1), not by timing.
+
+With these depths (index, response and descriptor down from 12, 8 and 8)
+the unit bench's directed cases keep its idle-port check, at most 24 idle
+port cycles per command alone, in all three bench configurations; the
+top-level tests measure the cycle bound itself.
+
+Protection
+==========
+
+Sequencing state is in TMR registers: the command context, slice control,
+budget and refund, fetch position, walk state, request register, queue
+pointers and counts, read counters, the descriptors' steering bits and
+cancel bits, forwarding tags, the unit's poison and parity accumulators, the
+output register's control, the aborted bits and the abort report. Queue
+payloads are plain flops with one even parity bit per entry (the stored bit
+is the XOR of the payload, so a good slot XORs to zero). One upset in an
+entry is found; the entry is never corrected.
+
+Where each check sits (none is on a path into a decision of its own cycle):
+
+==============  ============================================================
+entry           checked
+==============  ============================================================
+index, source   when the slot moves into the queue's head register; the
+                result is stored in the TMR head as the entry's parity flag.
+                The walk treats a flagged entry as a poisoned word, so a bad
+                index never steers a request
+response        when the assembly takes it from the queue (not a response
+                used in its own cycle: it was never stored)
+descriptor      when the assembly takes it
+forwarding      when the assembly takes it as a run's base
+==============  ============================================================
+
+The assembly's checks go only into flops: the unit's parity accumulator and
+the output register. A write unit that met a parity error (or a poisoned
+word) is loaded into the output register as usual and, one cycle later,
+turned into the marker ``{write 0, last 1, aborted 1}`` in place, before it
+is offered to the write queue; in that cycle the channel's aborted bit is set
+and the abort is reported with its code a cycle after. The report therefore
+reaches the scheduler before the marker can retire. The abort code is
+``GS_PARITY`` when the unit met a parity error (alone or with a poisoned
+word), else ``UNCORRECTABLE``. ``gs_fe_parity_err_o`` pulses once for each
+entry found (several found in one cycle give one pulse); a forwarding word
+is counted only for a live unit, since later units of an aborted command may
+take the same word again. An index or source entry found in a slice that is
+then abandoned is counted, and its command re-reads the word in its next
+slice.
+
+The working registers beside the queues (the merge buffer, the held gather
+source word, the gather assembly word) are plain flops without a code; the
+output word is a Hsiao codeword from the encoder on.
+
+Fault injection
+===============
+
+Each payload array is a plain unpacked array of packed vectors, reachable
+through the simulator's signal handles (the unit bench's parity test flips
+bits through them):
+
+===============  ============================================  ===========================
+payload          array (from the top: ``u_gs.``)               slot layout
+===============  ============================================  ===========================
+index entries    ``u_idx_fifo.slot_q[0..6]``                   ``{parity, idx_ent_t}``
+source words     ``u_src_fifo.slot_q[0..5]``                   ``{parity, poison, word}``
+responses        ``u_rsp_fifo.slot_q[0..4]``                   ``{parity, poison, word}``
+descriptors      ``u_desc_fifo.slot_q[0..5]``                  ``{parity, desc_pay_t}``
+forwarding       ``fwd_word_q[0..6]`` (0 newest)               ``{parity, word}``
+===============  ============================================  ===========================
+
+A slot holds an entry while the queue's count says so: the oldest stored
+entry is at ``rd_ptr_q``, and the index and source queues keep their oldest
+entry in the head register (the ring holds ``ring_count_q`` entries). The
+head registers are TMR and are not injection targets.
 
 Request order
 =============
@@ -153,14 +252,15 @@ end: last read to last write  1-4     three-cycle read, output register, write
 end: last write to DONE       2       the write queue's retire and the interrupt
 ============================  ======  ==============================================
 
-Measured in those runs (worst of the repeats): 7 to 11 idle cycles for every
-pattern except a scatter with all indices equal (14 or 15). The split above
-comes from per-cycle traces of identity, random and all-equal cases of both
-parameter sets. The scrubber's reads come on top: one every SCRUB_INTERVAL
-cycles of the command's whole duration, which is longer than S, so at
-SCRUB_INTERVAL = 16 a long command gets about S / 240 more scrub reads than
-the bound's ceil(S / SCRUB_INTERVAL) (20 for the random int8 scatter of 256
-registers, S = 4796), and those come out of the 24 idle cycles.
+Measured in those runs with the earlier, deeper queues (worst of the
+repeats): 7 to 11 idle cycles for every pattern except a scatter with all
+indices equal (14 or 15). The split above comes from per-cycle traces of
+identity, random and all-equal cases of both parameter sets. The scrubber's
+reads come on top: one every SCRUB_INTERVAL cycles of the command's whole
+duration T, so the bound counts them over T, not over S: with T = S + k + 24
+and k <= ceil(T / SCRUB_INTERVAL), k <= ceil((S + 24) / (SCRUB_INTERVAL -
+1)), and the bound is S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24. The
+24 idle cycles are then the unit's alone.
 
 Budget accounting
 =================
@@ -239,10 +339,13 @@ Aborts and credits
   in the same cycle, so a run's credit is held before its read.
 * A poisoned index word, or a poisoned scatter source word at its register's
   first element, makes the walk commit the marker unit and stop the slice.
-  A scatter run that the element ends is closed and written first.
-* The assembly makes the first poisoned unit of a command the marker
-  ``{write 0, last 1, aborted 1}``, sets the channel's aborted bit and pulses
-  the abort report one cycle later. Later units of the channel, and all units
+  A scatter run that the element ends is closed and written first. An index
+  or source entry flagged by its parity check counts as poisoned here.
+* The first poisoned unit of a command, or the first that met a parity
+  error, waits a cycle in the output register and becomes the marker
+  ``{write 0, last 1, aborted 1}`` there; in that cycle the channel's aborted
+  bit is set, and the abort report (with its code) pulses one cycle later,
+  while the marker is offered. Later units of the channel, and all units
   while the scheduler holds it ABORTING, leave without a write, last or flags.
   The aborted bit stops the walk and withdraws the request; the first slice of
   the channel's next command clears it (the channel is halted until software

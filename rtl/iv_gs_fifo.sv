@@ -1,24 +1,28 @@
-// Gather/scatter queue: DEPTH slots of control fields in TMR registers beside
-// data words in plain flops, TMR pointers and counts, a flush that empties it.
-// With HEAD_REG the oldest entry sits in its own register, so the head comes
-// straight from flops. Push while full and pop while empty are the owner's to
-// prevent (asserted by the unit's checker).
+// Gather/scatter queue: DEPTH entries of WIDTH payload bits in plain flops,
+// each with an even parity bit, TMR pointers and counts, a flush that empties
+// it. With HEAD_REG the oldest entry sits in a TMR head register and is
+// checked on its way there; without it the head is the slot at the read
+// pointer, checked where the owner reads it. Push while full and pop while
+// empty are the owner's to prevent (asserted by the unit's checker).
 module iv_gs_fifo #(
     parameter int unsigned DEPTH    = 4,
-    parameter int unsigned CTL_W    = 1,
-    parameter int unsigned DATA_W   = 1,
+    parameter int unsigned WIDTH    = 1,
     parameter bit          HEAD_REG = 1'b0
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         flush_i,
     input  logic                         push_i,
-    input  logic [            CTL_W-1:0] push_ctl_i,
-    input  logic [           DATA_W-1:0] push_data_i,
+    input  logic [            WIDTH-1:0] push_data_i,
     input  logic                         pop_i,
     output logic                         head_valid_o,
-    output logic [            CTL_W-1:0] head_ctl_o,
-    output logic [           DATA_W-1:0] head_data_o,
+    output logic [            WIDTH-1:0] head_data_o,
+    // HEAD_REG: the head entry failed its check on the way from its slot
+    // (registered). Otherwise: the slot at the read pointer fails its check
+    // now (combinational, for the owner to register).
+    output logic                         head_perr_o,
+    // HEAD_REG: an entry failed its check in this cycle's move into the head.
+    output logic                         found_o,
     output logic [$clog2(DEPTH + 1)-1:0] count_o,
     output logic [    $clog2(DEPTH)-1:0] rd_ptr_o,
     output logic [    $clog2(DEPTH)-1:0] wr_ptr_o,
@@ -35,30 +39,36 @@ module iv_gs_fifo #(
     $error("iv_gs_fifo: DEPTH must be at least 2");
   end
 
-  logic [     PtrW-1:0] rd_ptr_q;
-  logic [     PtrW-1:0] wr_ptr_q;
-  logic [   CountW-1:0] count_q;
-  logic [   CountW-1:0] ring_count_q;
-  logic [    CTL_W-1:0] slot_ctl_q          [RingDepth];
-  logic [   DATA_W-1:0] slot_data_q         [RingDepth];
-  logic [RingDepth-1:0] slot_mismatch;
-  logic                 rd_ptr_mismatch;
-  logic                 wr_ptr_mismatch;
-  logic                 count_mismatch;
-  logic                 ring_count_mismatch;
-  logic                 head_mismatch;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] ring_count_q;
+  // Payload slots, {parity, payload}: the parity bit is the XOR of the
+  // payload, so a stored slot XORs to zero. Plain flops without reset: a slot
+  // is read only after a push wrote it.
+  logic [WIDTH:0] slot_q[RingDepth];
+  logic rd_ptr_mismatch;
+  logic wr_ptr_mismatch;
+  logic count_mismatch;
+  logic ring_count_mismatch;
+  logic head_mismatch;
 
   // Ring traffic. With a head register a push goes to the head when the ring
   // is empty and the head is free (empty, or leaving), otherwise to the ring;
   // a pop or an empty head refills the head from the ring. The ring slot is
   // written whenever the push might go there, so its write enables never wait
   // on the reader's pop decision; only the pointer and count do.
-  logic                 ring_push;
-  logic                 ring_pop;
-  logic                 ring_write;
-  logic                 head_load;
-  logic                 head_from_ring;
-  logic                 head_valid;
+  logic ring_push;
+  logic ring_pop;
+  logic ring_write;
+  logic head_load;
+  logic head_from_ring;
+  logic head_valid;
+  logic [WIDTH:0] rd_slot;
+  logic rd_slot_bad;
+
+  assign rd_slot     = slot_q[rd_ptr_q];
+  assign rd_slot_bad = ^rd_slot;
 
   if (HEAD_REG) begin : gen_head_traffic
     logic ring_empty;
@@ -82,21 +92,9 @@ module iv_gs_fifo #(
     logic slot_write;
     assign slot_write = ring_write && (wr_ptr_q == PtrW'(slot));
 
-    iv_tmr_reg #(
-        .WIDTH(CTL_W)
-    ) u_slot_ctl (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (slot_write),
-        .d_i       (push_ctl_i),
-        .q_o       (slot_ctl_q[slot]),
-        .mismatch_o(slot_mismatch[slot])
-    );
-
-    // Data words are qualified by the counts and carry no reset.
     always_ff @(posedge clk_i) begin
       if (slot_write) begin
-        slot_data_q[slot] <= push_data_i;
+        slot_q[slot] <= {^push_data_i, push_data_i};
       end
     end
   end
@@ -179,17 +177,22 @@ module iv_gs_fifo #(
     assign unused_ring_count = ring_count_en ^ (|ring_count_d);
   end
 
+  // The head register is TMR: its entry steers the owner at once, so it is
+  // checked before it gets there (the slot's parity on the move from the
+  // ring) and voted while it waits. An entry pushed straight into the head
+  // was never stored and needs no check.
   if (HEAD_REG) begin : gen_head
-    logic [ CTL_W-1:0] head_ctl_q;
-    logic [DATA_W-1:0] head_data_q;
-    logic              head_valid_q;
-    logic              head_en;
-    logic              head_valid_en;
-    logic              head_valid_mismatch;
-    logic              head_ctl_mismatch;
+    logic [WIDTH:0] head_q;
+    logic [WIDTH:0] head_d;
+    logic           head_valid_q;
+    logic           head_en;
+    logic           head_valid_en;
+    logic           head_valid_mismatch;
+    logic           head_data_mismatch;
 
     assign head_en       = head_load || head_from_ring;
     assign head_valid_en = flush_i || head_en || pop_i;
+    assign head_d        = head_from_ring ? {rd_slot_bad, rd_slot[WIDTH-1:0]} : {1'b0, push_data_i};
 
     iv_tmr_reg #(
         .WIDTH(1)
@@ -203,30 +206,26 @@ module iv_gs_fifo #(
     );
 
     iv_tmr_reg #(
-        .WIDTH(CTL_W)
-    ) u_head_ctl (
+        .WIDTH(WIDTH + 1)
+    ) u_head (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .en_i      (head_en),
-        .d_i       (head_from_ring ? slot_ctl_q[rd_ptr_q] : push_ctl_i),
-        .q_o       (head_ctl_q),
-        .mismatch_o(head_ctl_mismatch)
+        .d_i       (head_d),
+        .q_o       (head_q),
+        .mismatch_o(head_data_mismatch)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (head_en) begin
-        head_data_q <= head_from_ring ? slot_data_q[rd_ptr_q] : push_data_i;
-      end
-    end
-
     assign head_valid    = head_valid_q;
-    assign head_ctl_o    = head_ctl_q;
-    assign head_data_o   = head_data_q;
-    assign head_mismatch = head_valid_mismatch | head_ctl_mismatch;
+    assign head_data_o   = head_q[WIDTH-1:0];
+    assign head_perr_o   = head_q[WIDTH];
+    assign found_o       = head_from_ring && rd_slot_bad && !flush_i;
+    assign head_mismatch = head_valid_mismatch | head_data_mismatch;
   end else begin : gen_no_head
     assign head_valid    = (count_q != '0);
-    assign head_ctl_o    = slot_ctl_q[rd_ptr_q];
-    assign head_data_o   = slot_data_q[rd_ptr_q];
+    assign head_data_o   = rd_slot[WIDTH-1:0];
+    assign head_perr_o   = rd_slot_bad;
+    assign found_o       = 1'b0;
     assign head_mismatch = 1'b0;
     // Without a head register every entry is in the ring.
     logic unused_head;
@@ -237,7 +236,7 @@ module iv_gs_fifo #(
   assign count_o = count_q;
   assign rd_ptr_o = $clog2(DEPTH)'(rd_ptr_q);
   assign wr_ptr_o = $clog2(DEPTH)'(wr_ptr_q);
-  assign tmr_mismatch_o = (|slot_mismatch) | rd_ptr_mismatch | wr_ptr_mismatch | count_mismatch |
+  assign tmr_mismatch_o = rd_ptr_mismatch | wr_ptr_mismatch | count_mismatch |
       ring_count_mismatch | head_mismatch;
 
 endmodule

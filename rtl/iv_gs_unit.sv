@@ -1,7 +1,8 @@
 // Gather/scatter unit: index and source read-ahead, an element walk over up
 // to four elements of an index word a cycle, one port request register, a
 // response queue, the assembly with scatter forwarding, and Hsiao encode into
-// the write queue's second input.
+// the write queue's second input. Sequencing state is TMR; queue payloads
+// are plain flops with a parity bit per entry.
 module iv_gs_unit
   import iv_pkg::*;
 #(
@@ -37,6 +38,9 @@ module iv_gs_unit
     // Abort events to the scheduler
     output logic                        gs_sched_abort_valid_o,
     output logic      [      ChanW-1:0] gs_sched_abort_chan_o,
+    output err_e                        gs_sched_abort_code_o,
+    // One pulse per queue entry found with a parity error
+    output logic                        gs_fe_parity_err_o,
     output logic                        tmr_mismatch_o
 );
 
@@ -56,19 +60,24 @@ module iv_gs_unit
   localparam int unsigned Bytes = DataW / 8;
   localparam int unsigned IdxPerWord = 4;  // 16-bit indices in one pool word
   localparam int unsigned LaneSelW = 3;  // byte lane of a word
-  // Queue depths: the front queues cover the loop from a walk pop to the
-  // refilled entry (about six cycles) and keep reads in hand for the cycles a
-  // scatter merge read holds the assembly; the response queue covers a back
-  // read from its load to the assembly.
-  localparam int unsigned IdxDepth = 12;
+  // Pool words and register indices of the configured pool: in-range
+  // elements address words below NREG (the start check bounds every range).
+  localparam int unsigned AddrW = $clog2(NREG);
+  // Queue depths, the smallest that keep the port busy (see the unit's
+  // internals page): the index queue covers the loop from a front read's load
+  // to its decoded entry with IdxAhead words in hand; the source queue lets
+  // the fetch fill the port cycles a scatter's walk waits on merge reads;
+  // the response and descriptor queues a back read from its load to the
+  // assembly.
+  localparam int unsigned IdxDepth = 8;
   localparam int unsigned SrcDepth = 7;
   // Index words (queued or in flight) that cover the walk for the loop from a
   // front read's load to its decoded entry: with this many in hand the walk's
   // back read goes before the next front read, and front reads fill the
   // cycles the walk has no read for.
   localparam int unsigned IdxAhead = 6;
-  localparam int unsigned RspDepth = 8;
-  localparam int unsigned DescDepth = 8;
+  localparam int unsigned RspDepth = 5;
+  localparam int unsigned DescDepth = 6;
   localparam int unsigned FwdDepth = GsFwdRuns;
   localparam int unsigned IdxCntW = $clog2(IdxDepth + 1);
   localparam int unsigned SrcCntW = $clog2(SrcDepth + 1);
@@ -91,7 +100,8 @@ module iv_gs_unit
     logic [ChanW-1:0]    chan;
     logic                gather;
     logic                ew16;
-    logic [ScalarW-1:0]  scalar;
+    logic                scalar_big;  // s >= 2^16: every index is in range
+    logic [15:0]         scalar;
     logic [RegAddrW-1:0] vd_head;
     logic [RegAddrW-1:0] vs1_head;
     logic [RegAddrW-1:0] vs2_head;
@@ -114,13 +124,13 @@ module iv_gs_unit
   // of the addresses.
   typedef struct packed {
     logic                                poison;
-    logic [RegIdxW-1:0]                  reg_idx;
+    logic [AddrW-1:0]                    reg_idx;
     logic                                sub;            // second word of an int8 register
     logic                                last_reg;       // the command's last register
     logic                                reg_last_word;  // last index word of its register
     logic [2:0]                          nvalid;         // elements of the word, 1..4
     logic [IdxPerWord-1:0]               in_range;
-    logic [IdxPerWord-1:0][RegAddrW-1:0] addr;
+    logic [IdxPerWord-1:0][AddrW-1:0]    addr;
     logic [IdxPerWord-1:0][LaneSelW-1:0] lane;
     logic [5:0]                          pair_eq;
   } idx_ent_t;
@@ -132,24 +142,30 @@ module iv_gs_unit
 
   // A descriptor tells the assembly what to do with one response (or with
   // none): gather chunks fill lanes of the destination register, a scatter
-  // descriptor carries a whole run. The control half is TMR, the data half
-  // (lane selects, run word) plain.
+  // descriptor carries a whole run. The fields that pace the assembly (its
+  // channel, whether it takes a response, whether it ends a unit or enters
+  // the forwarding window) are TMR beside the queue; everything else only
+  // shapes the unit's own entry and is payload with parity.
   typedef struct packed {
-    logic [ChanW-1:0]    chan;
-    logic [RegAddrW-1:0] addr;
-    logic                scatter;
-    logic                rd;          // takes the next back response
-    logic                tail;        // gather: the old word of a partial last register
-    logic                unit_start;
-    logic                unit_end;    // completes a write unit: one entry
-    logic                poison;
-    logic                write;
-    logic                last;
-    logic [FlagW-1:0]    flags;
-    logic [StepW-1:0]    wr_inc;
-    logic                run;         // scatter run: enters the forwarding window
-    logic                fwd;         // scatter base from the forwarding window
-    logic [FwdSelW-1:0]  fwd_dist;
+    logic [ChanW-1:0] chan;
+    logic             rd;        // takes the next back response
+    logic             unit_end;  // completes a write unit: one entry
+    logic             run;       // scatter run: enters the forwarding window
+  } desc_steer_t;
+
+  typedef struct packed {
+    logic [AddrW-1:0]   addr;
+    logic               scatter;
+    logic               tail;        // gather: the old word of a partial last register
+    logic               unit_start;
+    logic               poison;
+    logic               perr;        // the poison is a queue entry's parity error
+    logic               write;
+    logic               last;
+    logic [FlagW-1:0]   flags;
+    logic [StepW-1:0]   wr_inc;
+    logic               fwd;         // scatter base from the forwarding window
+    logic [FwdSelW-1:0] fwd_dist;
   } desc_ctl_t;
 
   // A gather chunk's lane controls share the bits of a scatter run word: a
@@ -170,37 +186,54 @@ module iv_gs_unit
     logic [Bytes-1:0] mask;  // bytes this descriptor writes
   } desc_data_t;
 
+  typedef struct packed {
+    desc_ctl_t  ctl;
+    desc_data_t data;
+  } desc_pay_t;
+
+  // A scatter source word as queued.
+  typedef struct packed {
+    logic             poison;
+    logic [DataW-1:0] word;
+  } src_ent_t;
+
   // Forwarding window tag: a scatter run of the unit, newest first.
   typedef struct packed {
-    logic                valid;
-    logic [ChanW-1:0]    chan;
-    logic [RegAddrW-1:0] addr;
+    logic             valid;
+    logic [ChanW-1:0] chan;
+    logic [AddrW-1:0] addr;
   } fwd_tag_t;
 
   // Walk position and the open write unit.
   typedef struct packed {
-    logic [1:0]          pos;         // next element of the head index word
-    logic                ref_valid;   // gather: last source word; scatter: open run
-    logic [RegAddrW-1:0] ref_addr;
-    logic                reg_begun;   // gather: the register has descriptors
-    logic                tail_done;
-    logic                reg_oor;
-    logic                reg_open;    // scatter: the walked register is not closed
-    logic [WorstW-1:0]   reg_used;    // slots of the walked register so far
-    logic [StepW-1:0]    unit_first;  // scatter: first element of the pending unit
-    logic                pend_any;    // scatter: the pending unit holds elements
-    logic                pend_oor;
-    logic [Bytes-1:0]    run_hit;
+    logic [1:0]        pos;         // next element of the head index word
+    logic              ref_valid;   // gather: last source word; scatter: open run
+    logic [AddrW-1:0]  ref_addr;
+    logic              reg_begun;   // gather: the register has descriptors
+    logic              tail_done;
+    logic              reg_oor;
+    logic              reg_open;    // scatter: the walked register is not closed
+    logic [WorstW-1:0] reg_used;    // slots of the walked register so far
+    logic [StepW-1:0]  unit_first;  // scatter: first element of the pending unit
+    logic              pend_any;    // scatter: the pending unit holds elements
+    logic              pend_oor;
+    logic [Bytes-1:0]  run_hit;
   } walk_t;
 
+  // The output register's control: the entry, and what the write unit met.
+  // An entry whose unit was poisoned or found a parity error is turned into
+  // the abort marker in the register, a cycle after its load.
   typedef struct packed {
-    logic                write;
-    logic                last;
-    logic                aborted;
-    logic [FlagW-1:0]    flags;
-    logic [StepW-1:0]    wr_inc;
-    logic [ChanW-1:0]    chan;
-    logic [RegAddrW-1:0] addr;
+    logic             write;
+    logic             last;
+    logic             aborted;
+    logic [FlagW-1:0] flags;
+    logic [StepW-1:0] wr_inc;
+    logic [ChanW-1:0] chan;
+    logic [AddrW-1:0] addr;
+    logic             dead;        // the channel was aborted: no write, no last
+    logic             abort_pend;  // becomes the marker and reports the abort
+    logic             perr;        // a parity error: the abort's code is GS_PARITY
   } out_ctl_t;
 
   function automatic logic [WorstW-1:0] worst_case(input logic gather, input logic ew16);
@@ -248,12 +281,15 @@ module iv_gs_unit
   logic                        poison_acc_q;
   logic      [      DataW-1:0] held_q;
   logic      [      DataW-1:0] asm_q;
-  logic      [      DataW-1:0] fwd_word_q                                             [FwdDepth];
+  // Forwarding words, {parity, word}: checked where the assembly takes one.
+  logic      [        DataW:0] fwd_word_q                                             [FwdDepth];
   logic                        out_valid_q;
   out_ctl_t                    out_ctl_q;
   logic      [      CodeW-1:0] out_code_q;
   logic                        abort_valid_q;
   logic      [      ChanW-1:0] abort_chan_q;
+  logic                        abort_perr_q;
+  logic                        perr_found_q;
 
   // ---------------------------------------------------------------------------
   // Command context
@@ -275,7 +311,8 @@ module iv_gs_unit
     ctx_d.chan       = seq_gs_chan_i;
     ctx_d.gather     = (start_info.exe == EXE_GATHER);
     ctx_d.ew16       = start_info.ew16;
-    ctx_d.scalar     = start_info.scalar;
+    ctx_d.scalar_big = (start_info.scalar[ScalarW-1:16] != '0);
+    ctx_d.scalar     = start_info.scalar[15:0];
     ctx_d.vd_head    = start_info.vd_head;
     ctx_d.vs1_head   = start_info.vs1_head;
     ctx_d.vs2_head   = start_info.vs2_head;
@@ -322,42 +359,51 @@ module iv_gs_unit
   // ---------------------------------------------------------------------------
   // Queues (instances below); their counts and heads are used by the stages
   // ---------------------------------------------------------------------------
-  idx_ent_t                  idx_head;
-  logic                      idx_head_valid;
-  logic                      src_head_valid;
-  logic                      rsp_head_unused;
-  logic                      desc_head_unused;
-  logic       [ IdxCntW-1:0] idx_cnt;
-  logic       [   DataW-1:0] src_head_word;
-  logic                      src_head_poison;
-  logic       [ SrcCntW-1:0] src_cnt;
-  logic       [   DataW-1:0] rsp_head_word;
-  logic                      rsp_head_poison;
-  logic       [ RspCntW-1:0] rsp_cnt;
-  desc_ctl_t                 desc_head_ctl;
-  desc_data_t                desc_head_data;
-  logic       [DescCntW-1:0] desc_cnt;
-  logic       [DescPtrW-1:0] desc_rd_ptr;
-  logic       [DescPtrW-1:0] desc_wr_ptr;
+  idx_ent_t                   idx_head;
+  logic                       idx_head_valid;
+  logic                       idx_head_perr;  // found at its read from the ring
+  logic                       idx_bad;  // poisoned or parity: steers nothing
+  logic                       src_head_valid;
+  logic                       src_head_perr;
+  logic                       rsp_head_unused;
+  logic                       desc_head_unused;
+  logic        [ IdxCntW-1:0] idx_cnt;
+  src_ent_t                   src_head;
+  logic        [   DataW-1:0] src_head_word;
+  logic                       src_head_poison;
+  logic        [ SrcCntW-1:0] src_cnt;
+  src_ent_t                   rsp_head;
+  logic                       rsp_head_perr;  // the slot at the read pointer fails its check
+  logic        [   DataW-1:0] rsp_head_word;
+  logic                       rsp_head_poison;
+  logic        [ RspCntW-1:0] rsp_cnt;
+  desc_pay_t                  desc_head;
+  logic                       desc_head_perr;
+  desc_steer_t                desc_head_steer;
+  desc_ctl_t                  desc_head_ctl;
+  desc_data_t                 desc_head_data;
+  logic        [DescCntW-1:0] desc_cnt;
+  logic        [DescPtrW-1:0] desc_rd_ptr;
+  logic        [DescPtrW-1:0] desc_wr_ptr;
   // Back response as the assembly sees it: the queue head, or the response of
   // this cycle when the queue is empty.
-  logic                      a_rsp_ready;
-  logic       [   DataW-1:0] a_rsp_word;
-  logic                      a_rsp_poison;
-  logic                      rsp_q_push;
-  logic                      rsp_q_pop;
+  logic                       a_rsp_ready;
+  logic        [   DataW-1:0] a_rsp_word;
+  logic                       a_rsp_poison;
+  logic                       rsp_q_push;
+  logic                       rsp_q_pop;
 
   // ---------------------------------------------------------------------------
   // Slice control and issue permission
   // ---------------------------------------------------------------------------
-  logic                      chan_dead;
-  logic                      issue_ok;
-  logic                      slice_over;
-  logic                      cmd_end;
-  logic                      front_idle;
-  logic                      walk_idle;
-  logic                      done;
-  logic                      abandon;
+  logic                       chan_dead;
+  logic                       issue_ok;
+  logic                       slice_over;
+  logic                       cmd_end;
+  logic                       front_idle;
+  logic                       walk_idle;
+  logic                       done;
+  logic                       abandon;
 
   // A channel is dead once the unit reported its abort or the scheduler holds
   // it ABORTING: nothing more is issued or committed for it.
@@ -515,7 +561,7 @@ module iv_gs_unit
     logic [LaneCntW-1:0] lanes_left;
     idx_new = '0;
     idx_new.poison = pool_gs_rsp_i.uncorrectable;
-    idx_new.reg_idx = pool_gs_rsp_i.tag.dest[RegIdxW-1:0];
+    idx_new.reg_idx = pool_gs_rsp_i.tag.dest[AddrW-1:0];
     idx_new.sub = pool_gs_rsp_i.tag.first;
     idx_new.last_reg = pool_gs_rsp_i.tag.last;
     idx_new.reg_last_word = ctx_q.ew16 || pool_gs_rsp_i.tag.first ||
@@ -529,9 +575,8 @@ module iv_gs_unit
     for (int unsigned elem = 0; elem < IdxPerWord; elem++) begin
       word_off[elem] = ctx_q.ew16 ? idx_value[elem][RegAddrW+1:2] :
           {1'b0, idx_value[elem][RegAddrW+1:3]};
-      idx_new.in_range[elem] = (ctx_q.scalar[ScalarW-1:16] != '0) ||
-          (idx_value[elem] < ctx_q.scalar[15:0]);
-      idx_new.addr[elem] = idx_base + word_off[elem];
+      idx_new.in_range[elem] = ctx_q.scalar_big || (idx_value[elem] < ctx_q.scalar);
+      idx_new.addr[elem] = AddrW'(idx_base + word_off[elem]);
       idx_new.lane[elem] = ctx_q.ew16 ? {1'b0, idx_value[elem][1:0]} : idx_value[elem][2:0];
     end
     // Equal offsets give equal addresses (both modulo the address width), so
@@ -556,7 +601,7 @@ module iv_gs_unit
   logic [IdxPerWord-1:0] in_chunk;
   logic                  need_pos;
   logic                  cw_valid;
-  logic [  RegAddrW-1:0] cw_addr;
+  logic [     AddrW-1:0] cw_addr;
   logic [           2:0] chunk_end;
   logic                  entry_done;
   logic                  chunk_oor;
@@ -566,6 +611,9 @@ module iv_gs_unit
   logic                  back_slot;
 
   assign head_valid = idx_head_valid;
+  // An entry found with a parity error on its way to the head is treated as
+  // a poisoned index word: it steers no request.
+  assign idx_bad = idx_head.poison || idx_head_perr;
 
   always_comb begin
     for (int unsigned elem = 0; elem < IdxPerWord; elem++) begin
@@ -625,8 +673,8 @@ module iv_gs_unit
   desc_data_t              g_chunk_data;
   desc_data_t              g_tail_data;
 
-  assign g_poison_act = idx_head.poison;
-  assign g_tail_act = !idx_head.poison && idx_head.last_reg && !idx_head.sub &&
+  assign g_poison_act = idx_bad;
+  assign g_tail_act = !idx_bad && idx_head.last_reg && !idx_head.sub &&
       (walk_q.pos == '0) && tail_partial && !walk_q.tail_done;
   assign g_chunk_act = !g_poison_act && !g_tail_act;
   assign g_unit_end = entry_done && idx_head.reg_last_word;
@@ -703,10 +751,11 @@ module iv_gs_unit
   // its register ends the open run, that run is closed and written first, and
   // the marker is the unit the element opens. A poisoned index word makes the
   // open run the marker.
-  assign s_src_poison = s_head_ok && (walk_q.pos == '0) && !idx_head.sub && src_head_poison;
-  assign s_close_act = s_src_poison && !idx_head.poison && need_pos && walk_q.ref_valid;
+  assign s_src_poison = s_head_ok && (walk_q.pos == '0) && !idx_head.sub &&
+      (src_head_poison || src_head_perr);
+  assign s_close_act = s_src_poison && !idx_bad && need_pos && walk_q.ref_valid;
   assign s_poison_act = s_head_ok && (walk_q.pos == '0) && !s_close_act &&
-      (idx_head.poison || s_src_poison);
+      (idx_bad || s_src_poison);
   assign s_chunk_act = s_head_ok && !s_poison_act && !s_close_act;
   // The open run is written out (and skipped elements behind no run get their
   // entry) once every started register is walked at the slice's end.
@@ -792,18 +841,19 @@ module iv_gs_unit
   end
 
   // Descriptor of the walk's action ------------------------------------------
-  logic                      walk_fire;
-  logic                      walk_commit;
-  logic       [RegAddrW-1:0] walk_rd_addr;
-  opnd_e                     walk_rd_opnd;
-  logic                      desc_push;
-  desc_ctl_t                 desc_new_ctl;
-  desc_data_t                desc_new_data;
-  walk_t                     walk_d;
-  logic                      walk_en;
-  logic                      idx_pop;
-  logic                      src_pop;
-  logic                      dead_set;
+  logic                       walk_fire;
+  logic                       walk_commit;
+  logic        [RegAddrW-1:0] walk_rd_addr;
+  opnd_e                      walk_rd_opnd;
+  logic                       desc_push;
+  desc_steer_t                desc_new_steer;
+  desc_ctl_t                  desc_new_ctl;
+  desc_data_t                 desc_new_data;
+  walk_t                      walk_d;
+  logic                       walk_en;
+  logic                       idx_pop;
+  logic                       src_pop;
+  logic                       dead_set;
 
   assign walk_fire = g_fire || s_fire;
   assign walk_commit = (g_fire && g_commit) || (s_fire && s_commit);
@@ -814,10 +864,10 @@ module iv_gs_unit
   always_comb begin
     if (ctx_q.gather) begin
       walk_rd_addr = g_tail_act ? ctx_q.vd_head + RegAddrW'(idx_head.reg_idx) :
-          idx_head.addr[walk_q.pos];
+          RegAddrW'(idx_head.addr[walk_q.pos]);
       walk_rd_opnd = g_tail_act ? OPND_VD : OPND_VS1;
     end else begin
-      walk_rd_addr = walk_q.ref_addr;
+      walk_rd_addr = RegAddrW'(walk_q.ref_addr);
       walk_rd_opnd = OPND_VD;
     end
   end
@@ -825,42 +875,47 @@ module iv_gs_unit
   always_comb begin
     desc_new_ctl         = '0;
     desc_new_data        = '0;
-    desc_new_ctl.chan    = ctx_q.chan;
+    desc_new_steer       = '0;
+    desc_new_steer.chan  = ctx_q.chan;
     desc_new_ctl.scatter = scatter;
     if (ctx_q.gather) begin
-      desc_new_ctl.addr                 = ctx_q.vd_head + RegAddrW'(idx_head.reg_idx);
+      desc_new_ctl.addr                 = AddrW'(ctx_q.vd_head + RegAddrW'(idx_head.reg_idx));
       desc_new_ctl.unit_start           = !walk_q.reg_begun;
       desc_new_ctl.write                = 1'b1;
       desc_new_ctl.last                 = idx_head.last_reg;
       desc_new_ctl.wr_inc               = StepW'(1);
       desc_new_ctl.flags[FlagGatherOor] = walk_q.reg_oor || chunk_oor;
       if (g_poison_act) begin
-        desc_new_ctl.poison   = 1'b1;
-        desc_new_ctl.unit_end = 1'b1;
+        desc_new_ctl.poison     = 1'b1;
+        desc_new_ctl.perr       = idx_head_perr;
+        desc_new_steer.unit_end = 1'b1;
       end else if (g_tail_act) begin
-        desc_new_ctl.rd   = 1'b1;
+        desc_new_steer.rd = 1'b1;
         desc_new_ctl.tail = 1'b1;
         desc_new_data     = g_tail_data;
       end else begin
-        desc_new_ctl.rd       = need_pos;
-        desc_new_ctl.unit_end = g_unit_end;
-        desc_new_data         = g_chunk_data;
+        desc_new_steer.rd       = need_pos;
+        desc_new_steer.unit_end = g_unit_end;
+        desc_new_data           = g_chunk_data;
       end
     end else begin
       desc_new_ctl.addr                  = walk_q.ref_addr;
       desc_new_ctl.unit_start            = 1'b1;
-      desc_new_ctl.unit_end              = 1'b1;
+      desc_new_steer.unit_end            = 1'b1;
       desc_new_ctl.wr_inc                = s_flush_act ? flush_inc : chunk_inc;
       desc_new_ctl.flags[FlagScatterOor] = walk_q.pend_oor;
       desc_new_ctl.last                  = s_flush_act && cmd_end;
       if (s_poison_act) begin
         desc_new_ctl.poison = 1'b1;
+        // The marker's code: a parity error in the index or source entry
+        // that poisons the unit.
+        desc_new_ctl.perr   = idx_head_perr || (s_src_poison && src_head_perr);
         desc_new_ctl.wr_inc = '0;
         desc_new_ctl.flags  = '0;
       end else if (s_run_commit) begin
         desc_new_ctl.write         = 1'b1;
-        desc_new_ctl.run           = 1'b1;
-        desc_new_ctl.rd            = s_need_rd;
+        desc_new_steer.run         = 1'b1;
+        desc_new_steer.rd          = s_need_rd;
         desc_new_ctl.fwd           = !s_full && fwd_hit;
         desc_new_ctl.fwd_dist      = fwd_dist;
         desc_new_data.payload.word = run_buf_q;
@@ -1254,40 +1309,45 @@ module iv_gs_unit
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  logic                        idx_mismatch;
-  logic                        src_mismatch;
-  logic                        rsp_mismatch;
-  logic                        desc_mismatch;
-  logic [                 0:0] idx_head_unused;
-  logic [$clog2(IdxDepth)-1:0] idx_rd_unused;
-  logic [$clog2(IdxDepth)-1:0] idx_wr_unused;
-  logic [$clog2(SrcDepth)-1:0] src_rd_unused;
-  logic [$clog2(SrcDepth)-1:0] src_wr_unused;
-  logic [         RspPtrW-1:0] rsp_rd_unused;
-  logic [         RspPtrW-1:0] rsp_wr_unused;
-  logic                        a_fire;
-  logic                        queue_flush;
+  logic                            idx_mismatch;
+  logic                            src_mismatch;
+  logic                            rsp_mismatch;
+  logic                            desc_mismatch;
+  logic                            idx_found;
+  logic                            src_found;
+  logic                            rsp_found_unused;
+  logic                            desc_found_unused;
+  logic     [$clog2(IdxDepth)-1:0] idx_rd_unused;
+  logic     [$clog2(IdxDepth)-1:0] idx_wr_unused;
+  logic     [$clog2(SrcDepth)-1:0] src_rd_unused;
+  logic     [$clog2(SrcDepth)-1:0] src_wr_unused;
+  logic     [         RspPtrW-1:0] rsp_rd_unused;
+  logic     [         RspPtrW-1:0] rsp_wr_unused;
+  logic                            a_fire;
+  logic                            queue_flush;
+  src_ent_t                        rsp_new;
 
   // A start drops whatever the last slice left in the front queues (only an
   // abandoned slice leaves anything).
   assign queue_flush = seq_gs_start_i;
+  assign rsp_new.poison = pool_gs_rsp_i.uncorrectable;
+  assign rsp_new.word = pool_gs_rsp_i.data;
 
   iv_gs_fifo #(
       .DEPTH   (IdxDepth),
-      .CTL_W   ($bits(idx_ent_t)),
-      .DATA_W  (1),
+      .WIDTH   ($bits(idx_ent_t)),
       .HEAD_REG(1'b1)
   ) u_idx_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (queue_flush),
       .push_i        (idx_push),
-      .push_ctl_i    (idx_new),
-      .push_data_i   (1'b0),
+      .push_data_i   (idx_new),
       .pop_i         (idx_pop),
       .head_valid_o  (idx_head_valid),
-      .head_ctl_o    (idx_head),
-      .head_data_o   (idx_head_unused),
+      .head_data_o   (idx_head),
+      .head_perr_o   (idx_head_perr),
+      .found_o       (idx_found),
       .count_o       (idx_cnt),
       .rd_ptr_o      (idx_rd_unused),
       .wr_ptr_o      (idx_wr_unused),
@@ -1296,73 +1356,108 @@ module iv_gs_unit
 
   iv_gs_fifo #(
       .DEPTH   (SrcDepth),
-      .CTL_W   (1),
-      .DATA_W  (DataW),
+      .WIDTH   ($bits(src_ent_t)),
       .HEAD_REG(1'b1)
   ) u_src_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (queue_flush),
       .push_i        (src_push),
-      .push_ctl_i    (pool_gs_rsp_i.uncorrectable),
-      .push_data_i   (pool_gs_rsp_i.data),
+      .push_data_i   (rsp_new),
       .pop_i         (src_pop),
       .head_valid_o  (src_head_valid),
-      .head_ctl_o    (src_head_poison),
-      .head_data_o   (src_head_word),
+      .head_data_o   (src_head),
+      .head_perr_o   (src_head_perr),
+      .found_o       (src_found),
       .count_o       (src_cnt),
       .rd_ptr_o      (src_rd_unused),
       .wr_ptr_o      (src_wr_unused),
       .tmr_mismatch_o(src_mismatch)
   );
 
+  assign src_head_poison = src_head.poison;
+  assign src_head_word   = src_head.word;
+
   iv_gs_fifo #(
-      .DEPTH (RspDepth),
-      .CTL_W (1),
-      .DATA_W(DataW)
+      .DEPTH   (RspDepth),
+      .WIDTH   ($bits(src_ent_t)),
+      .HEAD_REG(1'b0)
   ) u_rsp_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (1'b0),
       .push_i        (rsp_q_push),
-      .push_ctl_i    (pool_gs_rsp_i.uncorrectable),
-      .push_data_i   (pool_gs_rsp_i.data),
+      .push_data_i   (rsp_new),
       .pop_i         (rsp_q_pop),
       .head_valid_o  (rsp_head_unused),
-      .head_ctl_o    (rsp_head_poison),
-      .head_data_o   (rsp_head_word),
+      .head_data_o   (rsp_head),
+      .head_perr_o   (rsp_head_perr),
+      .found_o       (rsp_found_unused),
       .count_o       (rsp_cnt),
       .rd_ptr_o      (rsp_rd_unused),
       .wr_ptr_o      (rsp_wr_unused),
       .tmr_mismatch_o(rsp_mismatch)
   );
 
+  assign rsp_head_poison = rsp_head.poison;
+  assign rsp_head_word   = rsp_head.word;
+
+  desc_pay_t desc_new_pay;
+
+  assign desc_new_pay.ctl  = desc_new_ctl;
+  assign desc_new_pay.data = desc_new_data;
+
   iv_gs_fifo #(
-      .DEPTH (DescDepth),
-      .CTL_W ($bits(desc_ctl_t)),
-      .DATA_W($bits(desc_data_t))
+      .DEPTH   (DescDepth),
+      .WIDTH   ($bits(desc_pay_t)),
+      .HEAD_REG(1'b0)
   ) u_desc_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (1'b0),
       .push_i        (desc_push),
-      .push_ctl_i    (desc_new_ctl),
-      .push_data_i   (desc_new_data),
+      .push_data_i   (desc_new_pay),
       .pop_i         (a_fire),
       .head_valid_o  (desc_head_unused),
-      .head_ctl_o    (desc_head_ctl),
-      .head_data_o   (desc_head_data),
+      .head_data_o   (desc_head),
+      .head_perr_o   (desc_head_perr),
+      .found_o       (desc_found_unused),
       .count_o       (desc_cnt),
       .rd_ptr_o      (desc_rd_ptr),
       .wr_ptr_o      (desc_wr_ptr),
       .tmr_mismatch_o(desc_mismatch)
   );
 
-  // Cancel bits: a back read withdrawn before its grant gets no response; its
-  // descriptor is marked so the assembly does not wait for one.
-  logic [DescDepth-1:0] cancel_d;
-  logic                 cancel_en;
-  logic                 cancel_mismatch;
+  assign desc_head_ctl  = desc_head.ctl;
+  assign desc_head_data = desc_head.data;
+
+  // Descriptor fields that pace the assembly, TMR per slot beside the queue,
+  // and the cancel bits: a back read withdrawn before its grant gets no
+  // response; its descriptor is marked so the assembly does not wait for one.
+  desc_steer_t [DescDepth-1:0] steer_q;
+  desc_steer_t [DescDepth-1:0] steer_d;
+  logic                        steer_mismatch;
+  logic        [DescDepth-1:0] cancel_d;
+  logic                        cancel_en;
+  logic                        cancel_mismatch;
+
+  always_comb begin
+    steer_d = steer_q;
+    steer_d[desc_wr_ptr] = desc_new_steer;
+  end
+
+  iv_tmr_reg #(
+      .WIDTH($bits(desc_steer_t) * DescDepth)
+  ) u_steer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (desc_push),
+      .d_i       (steer_d),
+      .q_o       (steer_q),
+      .mismatch_o(steer_mismatch)
+  );
+
+  assign desc_head_steer = steer_q[desc_rd_ptr];
 
   always_comb begin
     cancel_d = cancel_q;
@@ -1397,7 +1492,11 @@ module iv_gs_unit
   logic             a_out_free;
   logic             a_unit_bad;
   logic             a_unit_dead;
-  logic             a_marker;
+  logic             a_rsp_queued;
+  logic             a_rsp_perr;
+  logic             a_fwd_use;
+  logic             a_fwd_perr;
+  logic             a_perr;
   logic [DataW-1:0] a_src_word;
   logic [DataW-1:0] a_gather_word;
   logic [DataW-1:0] a_base_word;
@@ -1407,25 +1506,30 @@ module iv_gs_unit
   logic             a_out_load;
   logic             poison_acc_d;
   logic             poison_acc_mismatch;
+  logic             perr_acc_q;
+  logic             perr_acc_d;
+  logic             perr_acc_mismatch;
+  logic             out_offer;
 
   assign a_valid = (desc_cnt != '0);
   assign a_cancel = cancel_q[desc_rd_ptr];
-  assign a_need_rsp = desc_head_ctl.rd && !a_cancel;
-  assign a_out_free = !out_valid_q || wq_gs_ready_i;
-  assign a_rsp_ready = (rsp_cnt != '0) || rsp_back;
-  assign a_rsp_word = (rsp_cnt != '0) ? rsp_head_word : pool_gs_rsp_i.data;
-  assign a_rsp_poison = (rsp_cnt != '0) ? rsp_head_poison : pool_gs_rsp_i.uncorrectable;
+  assign a_need_rsp = desc_head_steer.rd && !a_cancel;
+  assign a_out_free = !out_valid_q || (out_offer && wq_gs_ready_i);
+  assign a_rsp_queued = (rsp_cnt != '0);
+  assign a_rsp_ready = a_rsp_queued || rsp_back;
+  assign a_rsp_word = a_rsp_queued ? rsp_head_word : pool_gs_rsp_i.data;
+  assign a_rsp_poison = a_rsp_queued ? rsp_head_poison : pool_gs_rsp_i.uncorrectable;
   // A response the assembly takes in its own cycle does not enter the queue.
-  assign rsp_q_push = rsp_back && !(a_rsp_pop && (rsp_cnt == '0));
-  assign rsp_q_pop = a_rsp_pop && (rsp_cnt != '0);
+  assign rsp_q_push = rsp_back && !(a_rsp_pop && !a_rsp_queued);
+  assign rsp_q_pop = a_rsp_pop && a_rsp_queued;
 
   assign a_fire = a_valid && (!a_need_rsp || a_rsp_ready) &&
-      (!desc_head_ctl.unit_end || a_out_free);
+      (!desc_head_steer.unit_end || a_out_free);
   assign a_rsp_pop = a_fire && a_need_rsp;
 
   // Gather: a chunk's source is the response word, or the word held from the
   // chunk before when it shares that word.
-  assign a_src_word = (desc_head_ctl.rd && !desc_head_ctl.tail) ? a_rsp_word : held_q;
+  assign a_src_word = (desc_head_steer.rd && !desc_head_ctl.tail) ? a_rsp_word : held_q;
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < Bytes; byte_index++) begin
@@ -1456,10 +1560,10 @@ module iv_gs_unit
 
   // Scatter: the run's lanes over its base (read, forwarded or not needed).
   always_comb begin
-    if (desc_head_ctl.rd) begin
+    if (desc_head_steer.rd) begin
       a_base_word = a_rsp_word;
     end else if (desc_head_ctl.fwd) begin
-      a_base_word = fwd_word_q[desc_head_ctl.fwd_dist];
+      a_base_word = fwd_word_q[desc_head_ctl.fwd_dist][DataW-1:0];
     end else begin
       a_base_word = '0;
     end
@@ -1473,8 +1577,8 @@ module iv_gs_unit
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_fire && desc_head_ctl.run) begin
-      fwd_word_q[0] <= a_scatter_word;
+    if (a_fire && desc_head_steer.run) begin
+      fwd_word_q[0] <= {^a_scatter_word, a_scatter_word};
       for (int unsigned slot = 1; slot < FwdDepth; slot++) begin
         fwd_word_q[slot] <= fwd_word_q[slot-1];
       end
@@ -1488,10 +1592,22 @@ module iv_gs_unit
       .codeword_o(a_codeword)
   );
 
+  // Parity checks of the entries the assembly takes: its descriptor, a queued
+  // response, a forwarding word. They only feed flops (the unit's error
+  // accumulator and the output register), never this cycle's decisions: the
+  // output register turns the unit into the marker a cycle later.
+  assign a_rsp_perr = a_need_rsp && a_rsp_queued && rsp_head_perr;
+  assign a_fwd_use = !desc_head_steer.rd && desc_head_ctl.fwd;
+  assign a_fwd_perr = a_fwd_use && (^fwd_word_q[desc_head_ctl.fwd_dist]);
+  assign a_perr = desc_head_perr || a_rsp_perr || a_fwd_perr;
+
   // Poison of the write unit: a poisoned word, a cancelled read or a walk
-  // poison anywhere in its descriptors.
+  // poison anywhere in its descriptors; beside it, whether a parity error
+  // was met (found here, or found by the walk and carried as its poison).
   assign poison_acc_d = (desc_head_ctl.unit_start ? 1'b0 : poison_acc_q) ||
-      desc_head_ctl.poison || (desc_head_ctl.rd && (a_cancel || a_rsp_poison));
+      desc_head_ctl.poison || (desc_head_steer.rd && (a_cancel || a_rsp_poison));
+  assign perr_acc_d = (desc_head_ctl.unit_start ? 1'b0 : perr_acc_q) || a_perr ||
+      (desc_head_ctl.poison && desc_head_ctl.perr);
 
   iv_tmr_reg #(
       .WIDTH(1)
@@ -1504,46 +1620,76 @@ module iv_gs_unit
       .mismatch_o(poison_acc_mismatch)
   );
 
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_perr_acc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (a_fire),
+      .d_i       (perr_acc_d),
+      .q_o       (perr_acc_q),
+      .mismatch_o(perr_acc_mismatch)
+  );
+
   assign a_unit_bad  = poison_acc_d;
-  assign a_unit_dead = aborted_q[desc_head_ctl.chan] || sched_gs_abort_i[desc_head_ctl.chan];
-  assign a_out_load  = a_fire && desc_head_ctl.unit_end;
-  assign a_marker    = a_out_load && a_unit_bad && !a_unit_dead;
+  assign a_unit_dead = aborted_q[desc_head_steer.chan] || sched_gs_abort_i[desc_head_steer.chan];
+  assign a_out_load  = a_fire && desc_head_steer.unit_end;
 
   // ---------------------------------------------------------------------------
   // Output register, abort state and report
   // ---------------------------------------------------------------------------
   out_ctl_t                   out_ctl_d;
+  out_ctl_t                   out_ctl_load;
+  out_ctl_t                   out_ctl_marker;
+  logic                       out_ctl_en;
   logic                       out_valid_d;
   logic                       out_valid_en;
   logic                       out_valid_mismatch;
   logic                       out_ctl_mismatch;
+  logic                       abort_now;
   logic     [MaxChannels-1:0] aborted_d;
   logic                       aborted_en;
   logic                       aborted_mismatch;
   logic                       abort_valid_mismatch;
   logic                       abort_chan_mismatch;
 
-  // Entries of a dead channel leave without a write and without last; the
-  // first poisoned unit of a live one is the retire marker.
+  // Entries of a dead channel leave without a write and without last. A
+  // poisoned unit, or one that met a parity error, of a live channel waits
+  // one cycle in the register: there it becomes the marker and the abort is
+  // reported, so the report reaches the scheduler before the marker can
+  // retire, and the parity checks never reach this cycle's load decision.
   always_comb begin
-    out_ctl_d      = '0;
-    out_ctl_d.chan = desc_head_ctl.chan;
-    out_ctl_d.addr = desc_head_ctl.addr;
+    out_ctl_load      = '0;
+    out_ctl_load.chan = desc_head_steer.chan;
+    out_ctl_load.addr = desc_head_ctl.addr;
     if (a_unit_dead) begin
-      out_ctl_d.write = 1'b0;
-    end else if (a_unit_bad) begin
-      out_ctl_d.last    = 1'b1;
-      out_ctl_d.aborted = 1'b1;
+      out_ctl_load.dead = 1'b1;
     end else begin
-      out_ctl_d.write  = desc_head_ctl.write;
-      out_ctl_d.last   = desc_head_ctl.last;
-      out_ctl_d.flags  = desc_head_ctl.flags;
-      out_ctl_d.wr_inc = desc_head_ctl.wr_inc;
+      out_ctl_load.write      = desc_head_ctl.write;
+      out_ctl_load.last       = desc_head_ctl.last;
+      out_ctl_load.flags      = desc_head_ctl.flags;
+      out_ctl_load.wr_inc     = desc_head_ctl.wr_inc;
+      out_ctl_load.abort_pend = a_unit_bad || perr_acc_d;
+      out_ctl_load.perr       = perr_acc_d;
     end
   end
 
+  always_comb begin
+    out_ctl_marker            = out_ctl_q;
+    out_ctl_marker.write      = 1'b0;
+    out_ctl_marker.last       = 1'b1;
+    out_ctl_marker.aborted    = 1'b1;
+    out_ctl_marker.flags      = '0;
+    out_ctl_marker.wr_inc     = '0;
+    out_ctl_marker.abort_pend = 1'b0;
+  end
+
+  assign abort_now    = out_valid_q && out_ctl_q.abort_pend;
+  assign out_offer    = out_valid_q && !out_ctl_q.abort_pend;
+  assign out_ctl_d    = abort_now ? out_ctl_marker : out_ctl_load;
+  assign out_ctl_en   = a_out_load || abort_now;
   assign out_valid_d  = a_out_load;
-  assign out_valid_en = a_out_load || (out_valid_q && wq_gs_ready_i);
+  assign out_valid_en = a_out_load || (out_offer && wq_gs_ready_i);
 
   iv_tmr_reg #(
       .WIDTH(1)
@@ -1561,7 +1707,7 @@ module iv_gs_unit
   ) u_out_ctl (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (a_out_load),
+      .en_i      (out_ctl_en),
       .d_i       (out_ctl_d),
       .q_o       (out_ctl_q),
       .mismatch_o(out_ctl_mismatch)
@@ -1573,7 +1719,7 @@ module iv_gs_unit
     end
   end
 
-  assign gs_wq_valid_o = out_valid_q;
+  assign gs_wq_valid_o = out_offer;
 
   always_comb begin
     gs_wq_entry_o          = '0;
@@ -1583,7 +1729,7 @@ module iv_gs_unit
     gs_wq_entry_o.flags    = out_ctl_q.flags;
     gs_wq_entry_o.wr_inc   = out_ctl_q.wr_inc;
     gs_wq_entry_o.chan     = out_ctl_q.chan;
-    gs_wq_entry_o.addr     = out_ctl_q.addr;
+    gs_wq_entry_o.addr     = RegAddrW'(out_ctl_q.addr);
     gs_wq_entry_o.codeword = out_code_q;
   end
 
@@ -1594,12 +1740,12 @@ module iv_gs_unit
     if (fwd_clear) begin
       aborted_d[seq_gs_chan_i] = 1'b0;
     end
-    if (a_marker) begin
-      aborted_d[desc_head_ctl.chan] = 1'b1;
+    if (abort_now) begin
+      aborted_d[out_ctl_q.chan] = 1'b1;
     end
   end
 
-  assign aborted_en = fwd_clear || a_marker;
+  assign aborted_en = fwd_clear || abort_now;
 
   iv_tmr_reg #(
       .WIDTH(MaxChannels)
@@ -1617,48 +1763,74 @@ module iv_gs_unit
   ) u_abort_valid (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (a_marker || abort_valid_q),
-      .d_i       (a_marker),
+      .en_i      (abort_now || abort_valid_q),
+      .d_i       (abort_now),
       .q_o       (abort_valid_q),
       .mismatch_o(abort_valid_mismatch)
   );
 
   iv_tmr_reg #(
-      .WIDTH(ChanW)
+      .WIDTH(ChanW + 1)
   ) u_abort_chan (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (a_marker),
-      .d_i       (desc_head_ctl.chan),
-      .q_o       (abort_chan_q),
+      .en_i      (abort_now),
+      .d_i       ({out_ctl_q.perr, out_ctl_q.chan}),
+      .q_o       ({abort_perr_q, abort_chan_q}),
       .mismatch_o(abort_chan_mismatch)
   );
 
   assign gs_sched_abort_valid_o = abort_valid_q;
   assign gs_sched_abort_chan_o  = abort_chan_q;
+  assign gs_sched_abort_code_o  = abort_perr_q ? ERR_GS_PARITY : ERR_UNCORRECTABLE;
+
+  // Parity errors found: at an entry's move into the index or source head,
+  // or in an entry the assembly takes (a forwarding word only for a live
+  // unit: later units of an aborted command may take the same word again).
+  // Several found in one cycle give one pulse.
+  logic perr_found_d;
+  logic perr_found_mismatch;
+
+  assign perr_found_d = idx_found || src_found ||
+      (a_fire && (desc_head_perr || a_rsp_perr || (a_fwd_perr && !a_unit_dead)));
+
+  iv_tmr_reg #(
+      .WIDTH(1)
+  ) u_perr_found (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (perr_found_d),
+      .q_o       (perr_found_q),
+      .mismatch_o(perr_found_mismatch)
+  );
+
+  assign gs_fe_parity_err_o   = perr_found_q;
 
   // ---------------------------------------------------------------------------
   // Sequencer outputs
   // ---------------------------------------------------------------------------
-  assign gs_seq_credit_take_o   = walk_commit;
-  assign gs_seq_done_o          = done;
-  assign gs_seq_next_step_o     = fetch_reg_q;
-  assign gs_seq_all_issued_o    = cmd_end;
+  assign gs_seq_credit_take_o = walk_commit;
+  assign gs_seq_done_o        = done;
+  assign gs_seq_next_step_o   = fetch_reg_q;
+  assign gs_seq_all_issued_o  = cmd_end;
 
   // Fields the unit does not use: the tag, scalar form and execution class of
   // other operations, other requesters' response fields.
   logic unused_fields;
   assign unused_fields = ^{start_info.tag, start_info.scalar_form, pool_gs_rsp_i.addr,
                            pool_gs_rsp_i.codeword, pool_gs_rsp_i.corrected,
-                           pool_gs_rsp_i.syndrome, pool_gs_rsp_i.stale, idx_head_unused,
-                           idx_rd_unused, idx_wr_unused, rsp_head_unused, desc_head_unused, src_rd_unused, src_wr_unused,
-                           rsp_rd_unused, rsp_wr_unused, NREG};
+                           pool_gs_rsp_i.syndrome, pool_gs_rsp_i.stale, idx_rd_unused,
+                           idx_wr_unused, rsp_head_unused, desc_head_unused, src_rd_unused,
+                           src_wr_unused, rsp_rd_unused, rsp_wr_unused, rsp_found_unused,
+                           desc_found_unused, NREG};
 
   assign tmr_mismatch_o = ctx_mismatch | slice_mismatch | budget_mismatch | fetch_reg_mismatch |
       fetch_sub_mismatch | walk_mismatch | fwd_tag_mismatch | req_valid_mismatch | req_mismatch |
       idx_resv_mismatch | src_resv_mismatch | back_cnt_mismatch | idx_mismatch | src_mismatch |
-            rsp_mismatch | desc_mismatch | cancel_mismatch | refund_mismatch | end_elem_mismatch
- | poison_acc_mismatch | out_valid_mismatch |
-      out_ctl_mismatch | aborted_mismatch | abort_valid_mismatch | abort_chan_mismatch;
+      rsp_mismatch | desc_mismatch | steer_mismatch | cancel_mismatch | refund_mismatch |
+      end_elem_mismatch | poison_acc_mismatch | perr_acc_mismatch | out_valid_mismatch |
+      out_ctl_mismatch | aborted_mismatch | abort_valid_mismatch | abort_chan_mismatch |
+      perr_found_mismatch;
 
 endmodule

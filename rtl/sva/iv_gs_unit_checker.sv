@@ -6,10 +6,10 @@ module iv_gs_unit_checker
 #(
     parameter int unsigned CHANNELS   = 8,
     parameter int unsigned SLICE      = 16,
-    parameter int unsigned IDX_DEPTH  = 12,
+    parameter int unsigned IDX_DEPTH  = 8,
     parameter int unsigned SRC_DEPTH  = 7,
-    parameter int unsigned RSP_DEPTH  = 8,
-    parameter int unsigned DESC_DEPTH = 8,
+    parameter int unsigned RSP_DEPTH  = 5,
+    parameter int unsigned DESC_DEPTH = 6,
     parameter int unsigned BUDGET_W   = 10
 ) (
     input logic                                 clk_i,
@@ -34,6 +34,7 @@ module iv_gs_unit_checker
     input logic                                 wq_gs_ready_i,
     input logic                                 gs_sched_abort_valid_o,
     input logic      [               ChanW-1:0] gs_sched_abort_chan_o,
+    input err_e                                 gs_sched_abort_code_o,
     // Internal state and decisions
     input logic      [               ChanW-1:0] ctx_chan,
     input logic                                 ctx_gather,
@@ -217,10 +218,12 @@ module iv_gs_unit_checker
 
   a_entries_drained :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      (desc_count == '0) && !gs_wq_valid_o |-> (owed_q == '0));
+      (desc_count == '0) && !out_valid |-> (owed_q == '0));
 
+  // The entry comes from the output register; a unit turned into the marker
+  // there is offered a cycle after its load.
   a_entry_from_flop :
-  assert property (@(posedge clk_i) disable iff (checks_off) gs_wq_valid_o == out_valid);
+  assert property (@(posedge clk_i) disable iff (checks_off) gs_wq_valid_o |-> out_valid);
 
   a_entry_stable :
 
@@ -384,6 +387,11 @@ module iv_gs_unit_checker
       gs_sched_abort_valid_o |-> gs_wq_valid_o && !gs_wq_entry_o.write && gs_wq_entry_o.last &&
       gs_wq_entry_o.aborted && (gs_wq_entry_o.chan == gs_sched_abort_chan_o));
 
+  a_abort_code :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      gs_sched_abort_valid_o |-> (gs_sched_abort_code_o == ERR_UNCORRECTABLE) ||
+      (gs_sched_abort_code_o == ERR_GS_PARITY));
+
   a_marker_reported :
   assert property (@(posedge clk_i) disable iff (checks_off)
       gs_wq_valid_o && gs_wq_entry_o.aborted |-> gs_wq_entry_o.last && !gs_wq_entry_o.write);
@@ -478,7 +486,7 @@ module iv_gs_unit_checker
   cover property (@(posedge clk_i) disable iff (checks_off) back_load && fetch_can && walk_first);
 
   c_gs_rsp_queued :
-  cover property (@(posedge clk_i) disable iff (checks_off) rsp_count > 4'd2);
+  cover property (@(posedge clk_i) disable iff (checks_off) rsp_count > RspCntW'(2));
 
   // Fields the checks above do not look at.
   logic unused_fields;
@@ -518,10 +526,11 @@ bind iv_gs_unit iv_gs_unit_checker #(
     .wq_gs_ready_i         (wq_gs_ready_i),
     .gs_sched_abort_valid_o(gs_sched_abort_valid_o),
     .gs_sched_abort_chan_o (gs_sched_abort_chan_o),
+    .gs_sched_abort_code_o (gs_sched_abort_code_o),
     .ctx_chan              (ctx_q.chan),
     .ctx_gather            (ctx_q.gather),
     .ctx_ew16              (ctx_q.ew16),
-    .ctx_scalar            (ctx_q.scalar),
+    .ctx_scalar            (ScalarW'({ctx_q.scalar_big, ctx_q.scalar})),
     .ctx_vd_head           (ctx_q.vd_head),
     .ctx_vs1_head          (ctx_q.vs1_head),
     .ctx_vs2_head          (ctx_q.vs2_head),
@@ -534,7 +543,7 @@ bind iv_gs_unit iv_gs_unit_checker #(
     .rollover     (rollover),
     .commit       (walk_commit),
     .commit_write (desc_new_ctl.write),
-    .commit_addr  (desc_new_ctl.addr),
+    .commit_addr  (RegAddrW'(desc_new_ctl.addr)),
     .req_load     (req_load),
     .req_free     (req_free),
     .fetch_can    (fetch_can),

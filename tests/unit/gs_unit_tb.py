@@ -177,6 +177,7 @@ class GsCommand:
         self.reads = Counter()  # (opnd, addr) -> grants
         self.grant_cycles = []
         self.abort_cycle = None
+        self.abort_code = None
         self.abort_pulses = 0
         self.retired_aborted = None
         self.retire_cycle = None
@@ -395,6 +396,7 @@ class GsBench:
         self.idle_notes = {}       # idle cycle -> (credits, queue level, entries in the unit, entry offered)
         self.errors = []
         self.max_queue = 0
+        self.parity_pulses = 0     # gs_fe_parity_err_o pulses
 
     async def start(self):
         dut = self.dut
@@ -565,6 +567,8 @@ class GsBench:
         done_all = int(dut.gs_seq_all_issued_o.value)
         abort_valid = int(dut.gs_sched_abort_valid_o.value)
         abort_chan = int(dut.gs_sched_abort_chan_o.value)
+        abort_code = int(dut.gs_sched_abort_code_o.value)
+        self.parity_pulses += int(dut.gs_fe_parity_err_o.value)
         if valid_again != valid or wq_valid_again != wq_valid:
             self.fail("port or write-queue valid changed with the cycle's inputs (not from flops)")
         # Request rules.
@@ -629,7 +633,7 @@ class GsBench:
         if done:
             self.context_done(gs_cur, done_step, done_all)
         if abort_valid:
-            self.abort_pulse(abort_chan)
+            self.abort_pulse(abort_chan, abort_code)
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
@@ -680,10 +684,14 @@ class GsBench:
             self.pending_start = (self.cycle + 1 + self.rng.choice(self.switch_gaps), self.preload)
             self.preload = None
 
-    def abort_pulse(self, chan):
+    def abort_pulse(self, chan, code):
         cmd = self.active.get(chan)
         if cmd is None or cmd.state != "active":
             self.fail(f"abort pulse for channel {chan}, which has no active command")
+        if code not in (model.ERR_UNCORRECTABLE, model.ERR_GS_PARITY):
+            self.fail(f"abort code {code} for channel {chan}")
+        if cmd.abort_code is None:
+            cmd.abort_code = code
         cmd.abort_pulses += 1
         if cmd.abort_pulses > 1:
             self.fail(f"second abort pulse for the command on channel {chan}")
@@ -1457,3 +1465,189 @@ async def window_cleared_after_abort(dut):
         refresh(bench, rng, layout)
     dut._log.info(f"{ahead} entries committed past the markers")
     report(dut, bench, "window after abort")
+
+
+# ---------------------------------------------------------------------------
+# Parity errors in queue entries
+# ---------------------------------------------------------------------------
+def idx_entry_fields(value, addr_w):
+    """(reg_idx, sub) of a stored index entry {parity, idx_ent_t}: poison,
+    reg_idx, sub, then the rest (iv_gs_unit's idx_ent_t, MSB first)."""
+    payload_w = 29 + 5 * addr_w
+    reg_idx = (value >> (payload_w - 1 - addr_w)) & ((1 << addr_w) - 1)
+    sub = (value >> (payload_w - 2 - addr_w)) & 1
+    return reg_idx, sub
+
+
+def desc_entry_addr(value, addr_w):
+    """Write unit address of a stored descriptor {parity, desc_pay_t}: the
+    control half's first field."""
+    payload_w = addr_w + 26 + 72
+    return (value >> (payload_w - addr_w)) & ((1 << addr_w) - 1)
+
+
+def stored_slot(fifo, head_reg):
+    """Slot of the oldest entry held in a queue's slot array, or None."""
+    held = int((fifo.ring_count_q if head_reg else fifo.count_q).value)
+    if held == 0:
+        return None
+    return int(fifo.rd_ptr_q.value)
+
+
+async def inject_parity(bench, cmd, kind, after, note):
+    """Flip one stored bit of a queue entry of `kind` while `cmd` runs, once
+    at least `after` cycles passed; `note` gets what was hit."""
+    dut, rng = bench.dut, bench.rng
+    fifos = {"index": (dut.u_idx_fifo, True), "source": (dut.u_src_fifo, True),
+             "response": (dut.u_rsp_fifo, False), "descriptor": (dut.u_desc_fifo, False)}
+    while True:
+        await FallingEdge(dut.clk_i)
+        if cmd.state != "active" or cmd.start_cycle is None or cmd.abort_cycle is not None:
+            if cmd.state == "retired":
+                return
+            continue
+        if bench.cycle - cmd.start_cycle < after:
+            continue
+        if kind == "forward":
+            # The newest run's assembled word, once the window holds runs
+            # the command's later runs forward from.
+            if len(cmd.entries) < 2:
+                continue
+            handle = dut.fwd_word_q[0]
+        else:
+            fifo, head_reg = fifos[kind]
+            slot = stored_slot(fifo, head_reg)
+            if slot is None:
+                continue
+            handle = fifo.slot_q[slot]
+        value = int(handle.value)
+        bit = rng.randrange(len(handle))
+        handle.value = value ^ (1 << bit)
+        note.update(value=value, bit=bit, cycle=bench.cycle)
+        return
+
+
+def check_cut(cmd, clean, marker):
+    """Entries of a command aborted at write unit `marker`: the clean
+    command's entries before it, the marker, nothing written after it."""
+    name = cmd.name
+    got = cmd.entries
+    keys = ("write", "last", "aborted", "flags", "wr_inc", "chan", "addr", "codeword")
+    assert len(got) > marker, f"{name}: {len(got)} entries, no marker at {marker}"
+    for number in range(marker):
+        want = clean[number]
+        have = {key: got[number][key] for key in keys if key in want}
+        assert have == {key: want[key] for key in keys if key in want}, (
+            f"{name}: entry {number}: got {have}, expected {want}")
+    mark = got[marker]
+    assert (mark["write"], mark["last"], mark["aborted"], mark["flags"]) == (0, 1, 1, 0), (
+        f"{name}: entry {marker} is {mark}, expected the marker")
+    for later in got[marker + 1:]:
+        assert (later["write"], later["last"], later["flags"]) == (0, 0, 0), (
+            f"{name}: entry after the marker is {later}")
+    written = sum(e["wr_inc"] for e in clean[:marker] if e["write"])
+    assert cmd.written == written, f"{name}: WRITTEN {cmd.written}, expected {written}"
+    assert cmd.state == "retired" and cmd.retired_aborted == 1, f"{name}: not retired aborted"
+
+
+PARITY_CASES = (
+    # kind, opcode, ew16, index pattern
+    ("index", model.OP_GATHER, 0, "random"),
+    ("index", model.OP_SCATTER, 1, "random"),
+    ("source", model.OP_SCATTER, 0, "random"),
+    ("source", model.OP_SCATTER, 1, "random"),
+    ("response", model.OP_GATHER, 1, "identity"),
+    ("response", model.OP_GATHER, 0, "identity"),
+    ("descriptor", model.OP_GATHER, 0, "random"),
+    ("descriptor", model.OP_GATHER, 1, "identity"),
+    ("forward", model.OP_SCATTER, 0, "alternate"),
+    ("forward", model.OP_SCATTER, 1, "alternate"),
+)
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def parity_errors(dut):
+    """A bit flipped in a stored entry of each payload kind (index, source,
+    response, descriptor, forwarding word) aborts the command with
+    GS_PARITY: one abort report, one parity pulse, the marker at the write
+    unit that holds the entry (the model's cut for the entry's pool word
+    where it has one) and every earlier unit written as without the error."""
+    bench = await new_bench(dut, 31)
+    rng = bench.rng
+    addr_w = (bench.nreg - 1).bit_length()
+    layout = Layout(bench, 0, 1)
+    # A held second input backs the queues up, so entries wait in the slots.
+    bench.ready_low_rate = 0.6
+    for repeat in range(2):
+        for kind, opcode, ew16, pattern in PARITY_CASES:
+            lanes = 4 if ew16 else 8
+            count = 12 * lanes
+            scalar = 2 * lanes if pattern == "alternate" else count
+            count, scalar = fitting_case(bench, rng, layout, opcode, ew16, count, scalar)
+            vd, vs1, vs2 = place(bench, layout, opcode, ew16, count, scalar, ceil_div(count, 4))
+            if pattern == "alternate":
+                # Runs of one element on two words in turn: every run after
+                # the first two takes its base from the forwarding window.
+                indices = [(i % 2) * lanes + (i // 2) % lanes for i in range(count)]
+            elif pattern == "identity":
+                indices = list(range(count))
+            else:
+                indices = [rng.randrange(scalar) for _ in range(count)]
+            word = gs_word(opcode, ew16, vd, vs1, vs2, count, scalar, tag=rng.getrandbits(8))
+            name = f"parity {kind} {model.OP_NAMES[opcode]} ew{16 if ew16 else 8} {repeat}"
+            # Responses wait in the queue only while the assembly is held.
+            bench.ready_low_rate = 0.85 if kind == "response" else 0.6
+            initial = list(bench.mem)
+            pulses_before = bench.parity_pulses
+            cmd = bench.add(0, word, name, indices=indices)
+            note = {}
+            injector = cocotb.start_soon(inject_parity(bench, cmd, kind, rng.randint(1, 6), note))
+            await bench.run()
+            injector.cancel()
+            assert note, f"{name}: no stored entry to hit (bench error)"
+            assert cmd.abort_pulses == 1, f"{name}: {cmd.abort_pulses} abort reports"
+            assert cmd.abort_code == model.ERR_GS_PARITY, f"{name}: abort code {cmd.abort_code}"
+            pulses = bench.parity_pulses - pulses_before
+            assert pulses == 1, f"{name}: {pulses} parity pulses"
+            word_mask = WORD_MASK
+            if kind == "index":
+                reg_idx, sub = idx_entry_fields(note["value"], addr_w)
+                index_word = reg_idx if ew16 else 2 * reg_idx + sub
+                cmd.poisoned = {vs2 + index_word}
+                marker = bench.check_command(cmd)
+            elif kind in ("source", "response"):
+                # The entry's word names its pool word (the words are random).
+                data = note["value"] & word_mask
+                span = range(vs1, vs1 + (cmd.nsteps if opcode == model.OP_SCATTER
+                                         else ceil_div(scalar, lanes)))
+                hits = [addr for addr in span if cmd.pool_before[addr] == data]
+                assert len(hits) == 1, f"{name}: entry word found at {hits}"
+                cmd.poisoned = set(hits)
+                marker = bench.check_command(cmd)
+            else:
+                cmd.poisoned = set()
+                clean, _ = cmd.expected_entries()
+                if kind == "descriptor":
+                    marker = desc_entry_addr(note["value"], addr_w) - vd
+                    check_cut(cmd, clean, marker)
+                else:
+                    marker = next(n for n, e in enumerate(cmd.entries) if e["aborted"])
+                    assert marker >= 2, f"{name}: marker {marker} before any forwarded run"
+                    check_cut(cmd, clean, marker)
+                # The pool holds exactly the units before the marker.
+                expected = list(initial)
+                for addr, value in cmd.index_words:
+                    expected[addr] = value
+                for entry in clean[:marker]:
+                    if entry["write"]:
+                        expected[entry["addr"]] = entry["codeword"] & word_mask
+                for addr in range(bench.nreg - 4):
+                    assert bench.mem[addr] == expected[addr], f"{name}: pool word {addr}"
+            assert marker is not None, f"{name}: no marker"
+            dut._log.info(f"{name}: bit {note['bit']} at cycle {note['cycle']}, marker at unit "
+                          f"{marker} of {len(cmd.entries)} entries")
+            if kind in ("index", "source", "response"):
+                bench.check_pool(initial)
+            bench.commands = []
+            refresh(bench, rng, layout)
+    report(dut, bench, "parity errors")

@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import iv_runner  # noqa: E402
 
 RTL = iv_runner.ROOT / "rtl"
-COCOTB_TESTS = 10
+COCOTB_TESTS = 11
 
 CONFIGS = [
     {"CHANNELS": 8, "NREG": 512, "SLICE": 16},
