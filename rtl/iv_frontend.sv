@@ -69,6 +69,14 @@ module iv_frontend
     input  logic                        fix_fe_drop_i,
     input  logic                        tmr_fe_mismatch_i,
     input  logic                        init_done_i,
+    // Protected data stores: a gather/scatter queue entry with a parity
+    // error, a partial accumulator corrected or found uncorrectable on use
+    input  logic                        gs_fe_parity_err_i,
+    input  logic                        dp_fe_acc_corr_i,
+    input  logic                        dp_fe_acc_uncorr_i,
+    // Command store: its single port is writing a buffered push this cycle,
+    // so no new push can be taken (the bus stalls for this cycle)
+    input  logic                        store_fe_busy_i,
     // Interrupts
     output logic         [CHANNELS-1:0] irq_o,
     output logic                        irq_fault_o
@@ -165,7 +173,9 @@ module iv_frontend
     GREG_FAULT_IRQ_STATUS = 8'd10,
     GREG_FAULT_IRQ_ENABLE = 8'd11,
     GREG_INIT_STATUS      = 8'd12,
-    GREG_FIFO_CORR        = 8'd13
+    GREG_FIFO_CORR        = 8'd13,
+    GREG_GS_PARITY        = 8'd14,
+    GREG_DATA_ECC         = 8'd15
   } glob_reg_e;
 
   // Channel IRQ bits, CONTROL bits and fault IRQ bits.
@@ -315,7 +325,7 @@ module iv_frontend
   end
 
   assign dec_chan_mapped = (|dec_chan_hit) && (dec_chan_reg <= CREG_RETIRED);
-  assign dec_glob_mapped = dec_is_global && (dec_glob_reg <= GREG_FIFO_CORR);
+  assign dec_glob_mapped = dec_is_global && (dec_glob_reg <= GREG_DATA_ECC);
   assign dec_pool_mapped = dec_is_pool && (32'(dec_pool_reg) < NREG);
 
   assign dec_chan_readonly = (dec_chan_reg == CREG_STATUS) ||
@@ -550,6 +560,9 @@ module iv_frontend
   logic              [     CounterW-1:0] tmr_mismatch_count;
   logic              [     CounterW-1:0] fifo_corr_count;
   logic              [FifoCorrStepW-1:0] fifo_corr_step;
+  logic              [     CounterW-1:0] gs_parity_count;
+  logic              [     CounterW-1:0] acc_corr_count;
+  logic              [     CounterW-1:0] acc_uncorr_count;
   ecc_last_reg_t                         ecc_last_q;
   logic              [       FaultW-1:0] fault_status_q;
   logic              [       FaultW-1:0] fault_enable_q;
@@ -667,6 +680,39 @@ module iv_frontend
       .count_o(fifo_corr_count)
   );
 
+  // Protected data stores. An uncorrectable accumulator or a parity error
+  // aborts its command and is reported through the channel's ERROR IRQ, so
+  // these only count (no fault IRQ bit).
+  iv_fe_sat_counter #(
+      .WIDTH (CounterW),
+      .STEP_W(1)
+  ) u_gs_parity_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (gs_fe_parity_err_i),
+      .count_o(gs_parity_count)
+  );
+
+  iv_fe_sat_counter #(
+      .WIDTH (CounterW),
+      .STEP_W(1)
+  ) u_acc_corr_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (dp_fe_acc_corr_i),
+      .count_o(acc_corr_count)
+  );
+
+  iv_fe_sat_counter #(
+      .WIDTH (CounterW),
+      .STEP_W(1)
+  ) u_acc_uncorr_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (dp_fe_acc_uncorr_i),
+      .count_o(acc_uncorr_count)
+  );
+
   always_comb begin
     fault_event = '0;
     fault_event[FaultUncorrBit] = rsp_uncorrectable;
@@ -735,6 +781,8 @@ module iv_frontend
       GREG_FAULT_IRQ_ENABLE: glob_rdata = DataW'(fault_enable_q);
       GREG_INIT_STATUS:      glob_rdata = DataW'(init_done_i);
       GREG_FIFO_CORR:        glob_rdata = DataW'(fifo_corr_count);
+      GREG_GS_PARITY:        glob_rdata = DataW'(gs_parity_count);
+      GREG_DATA_ECC:         glob_rdata = {acc_uncorr_count, acc_corr_count};
       default:               glob_rdata = '0;
     endcase
   end
@@ -868,7 +916,10 @@ module iv_frontend
       .mismatch_o(win_ctrl_mismatch)
   );
 
-  assign wb_stall_o = win_ctrl_q.stall;
+  // The store's busy flag is the vote of its push-buffer state flops: one
+  // stall cycle after a push that went into the store (a push cannot wait in
+  // the front end, so the bus holds the next request instead).
+  assign wb_stall_o = win_ctrl_q.stall || store_fe_busy_i;
 
   // ---------------------------------------------------------------------------
   // Response

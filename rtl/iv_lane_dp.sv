@@ -1,7 +1,8 @@
 // Lane datapath: registers the command fields of each read's channel from the
 // pool's decode-stage tag (DEC), collects a step's operands from the responses,
-// then EX1 (SIMD multiply, add/sub), EX2 (axpy add, dot sum into the channel's
-// TMR accumulator) and ENC (tail merge, Hsiao encode) into the write queue.
+// then EX1 (SIMD multiply, add/sub, the channel's accumulator read and
+// corrected), EX2 (axpy add, dot sum) and ENC (tail merge, Hsiao encode, the
+// accumulator written back with its check bits) into the write queue.
 // A signal suffixed _ex1_q, _ex2_q or _enc_q is held in the flops feeding that stage.
 module iv_lane_dp
   import iv_pkg::*;
@@ -21,6 +22,10 @@ module iv_lane_dp
     output wq_entry_t             dp_wq_entry_o,
     output logic                  dp_sched_abort_valid_o,
     output logic      [ChanW-1:0] dp_sched_abort_chan_o,
+    output err_e                  dp_sched_abort_code_o,
+    // One pulse per accumulator word found corrected or uncorrectable on use.
+    output logic                  dp_fe_acc_corr_o,
+    output logic                  dp_fe_acc_uncorr_o,
     output logic                  tmr_mismatch_o
 );
 
@@ -31,6 +36,54 @@ module iv_lane_dp
   localparam int unsigned Lanes8 = Bytes;
   localparam int unsigned Lanes16 = Halves;
   localparam int unsigned ProdW = 2 * DataW;  // SIMD multiplier output
+
+  // ---------------------------------------------------------------------------
+  // Accumulator code: Hsiao (55,48), 7 check bits
+  // ---------------------------------------------------------------------------
+  // The partial sums are data held across steps and slices, so each carries
+  // its own SECDED code instead of three copies. Data columns are the
+  // weight-3 values of 7 bits ascending (35), then the first 13 weight-5
+  // values; check bit j has the unit column 1 << j. Every column is odd, so
+  // an even non-zero syndrome is a double error.
+  localparam int unsigned AccCheckW = 7;
+  localparam int unsigned AccCodeW = AccW + AccCheckW;
+  localparam int unsigned AccCheckCodes = 1 << AccCheckW;
+
+  typedef logic [AccW-1:0][AccCheckW-1:0] acc_table_t;
+
+  function automatic acc_table_t acc_hsiao_columns();
+    acc_table_t  table_value;
+    int unsigned seen;
+    table_value = '0;
+    seen = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < AccCheckCodes; value++) begin
+        if ($countones(value[AccCheckW-1:0]) == weight && seen < AccW) begin
+          table_value[seen] = value[AccCheckW-1:0];
+          seen++;
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam acc_table_t AccColumns = acc_hsiao_columns();
+
+  function automatic logic [AccCheckW-1:0] acc_check(input logic [AccW-1:0] data);
+    logic [AccCheckW-1:0] check;
+    check = '0;
+    for (int unsigned bit_index = 0; bit_index < AccW; bit_index++) begin
+      if (data[bit_index]) begin
+        check = check ^ AccColumns[bit_index];
+      end
+    end
+    return check;
+  endfunction
+
+  typedef struct packed {
+    logic [AccCheckW-1:0] check;
+    logic [AccW-1:0]      data;
+  } acc_code_t;
 
   // ---------------------------------------------------------------------------
   // Lane-wise arithmetic, modulo 2^EW per lane
@@ -153,18 +206,30 @@ module iv_lane_dp
 
   // DEC -> EX1 register. Datapath flops: they steer operands only and are
   // used only with the command response that follows, so no reset.
-  logic                  ew16_ex1_q;
-  exe_e                  exe_ex1_q;
-  logic                  elementwise_ex1_q;
-  logic                  sub_ex1_q;
-  logic      [DataW-1:0] scalar_word_ex1_q;
-  logic      [Bytes-1:0] lane_mask_ex1_q;
-  logic                  vs1_rsp_ex1_q;
-  opnd_sel_t             opb_sel_ex1_q;
-  opnd_sel_t             mul_sel_ex1_q;
+  logic                     ew16_ex1_q;
+  exe_e                     exe_ex1_q;
+  logic                     elementwise_ex1_q;
+  logic                     sub_ex1_q;
+  logic      [   DataW-1:0] scalar_word_ex1_q;
+  logic      [   Bytes-1:0] lane_mask_ex1_q;
+  logic                     vs1_rsp_ex1_q;
+  opnd_sel_t                opb_sel_ex1_q;
+  opnd_sel_t                mul_sel_ex1_q;
+  // One-hot accumulator read select for EX1: the channel of a dot step that
+  // continues a sum, zero otherwise (a first step starts from zero).
+  logic      [CHANNELS-1:0] acc_rd_sel_dec;
+  logic      [CHANNELS-1:0] acc_rd_sel_ex1_q;
+
+  always_comb begin
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      acc_rd_sel_dec[chan_index] = (info_dec.exe == EXE_DOT) && !pool_dp_tag_dec_i.first &&
+          (pool_dp_tag_dec_i.chan == ChanW'(chan_index));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (cmd_dec) begin
+      acc_rd_sel_ex1_q <= acc_rd_sel_dec;
       ew16_ex1_q <= info_dec.ew16;
       exe_ex1_q <= info_dec.exe;
       elementwise_ex1_q <= is_elementwise(info_dec.exe);
@@ -315,10 +380,12 @@ module iv_lane_dp
   logic [   DataW-1:0] addend_ex2_q;
   logic [   DataW-1:0] vd_word_ex2_q;
   logic [   Bytes-1:0] lane_mask_ex2_q;
-  // One-hot accumulator select, zero for a command's first step (a fresh
-  // sum): decoded here so EX2 selects the running sum straight from flops.
-  logic [CHANNELS-1:0] acc_sel_ex2_q;
-  logic [CHANNELS-1:0] acc_sel_ex1;
+  // The running sum the step adds to, already corrected (zero for a
+  // command's first step), and what its check found; loaded with the other
+  // EX2 flops in the accumulator store section below.
+  logic [    AccW-1:0] acc_prev_ex2_q;
+  logic                acc_corr_ex2_q;
+  logic                acc_uncorr_ex2_q;
   logic [   Bytes-1:0] dot_term8_en_ex2_q;
   logic [  Halves-1:0] dot_term16_en_ex2_q;
   logic [    AccW-1:0] dot_bias_ex2_q;
@@ -341,12 +408,6 @@ module iv_lane_dp
       .mismatch_o(step_valid_ex2_mismatch)
   );
 
-  always_comb begin
-    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
-      acc_sel_ex1[chan_index] = !rsp_tag_ex1.first && (rsp_tag_ex1.chan == ChanW'(chan_index));
-    end
-  end
-
   // Datapath flops: qualified by step_valid_ex2_q, no reset needed.
   always_ff @(posedge clk_i) begin
     if (step_valid_ex1) begin
@@ -363,7 +424,6 @@ module iv_lane_dp
       addend_ex2_q        <= opb_ex1;
       vd_word_ex2_q       <= pool_dp_rsp_i.data;
       lane_mask_ex2_q     <= lane_mask_ex1_q;
-      acc_sel_ex2_q       <= acc_sel_ex1;
       dot_term8_en_ex2_q  <= dot_term8_en_ex1;
       dot_term16_en_ex2_q <= dot_term16_en_ex1;
       dot_bias_ex2_q      <= '0 - dot_offset_ex1;
@@ -390,9 +450,14 @@ module iv_lane_dp
     end
   end
 
+  // A step is bad when an operand was poisoned or the running sum it adds
+  // to is uncorrectable; either aborts the command before its write.
+  logic step_bad_ex2;
+
+  assign step_bad_ex2  = poison_ex2_q || acc_uncorr_ex2_q;
   assign inherited_ex2 = !first_ex2_q && chan_poisoned_ex2;
-  assign marker_ex2    = poison_ex2_q && !inherited_ex2;
-  assign live_ex2      = !poison_ex2_q && !inherited_ex2;
+  assign marker_ex2    = step_bad_ex2 && !inherited_ex2;
+  assign live_ex2      = !step_bad_ex2 && !inherited_ex2;
 
   // Every step rewrites its channel's bit; the other channels keep theirs.
   logic [CHANNELS-1:0] chan_poisoned_d;
@@ -402,7 +467,7 @@ module iv_lane_dp
     chan_poisoned_d = chan_poisoned_q;
     for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
       if (chan_ex2_q == ChanW'(chan_index)) begin
-        chan_poisoned_d[chan_index] = poison_ex2_q || inherited_ex2;
+        chan_poisoned_d[chan_index] = step_bad_ex2 || inherited_ex2;
       end
     end
   end
@@ -418,9 +483,17 @@ module iv_lane_dp
       .mismatch_o(chan_poisoned_mismatch)
   );
 
-  // One abort event per command: at its first poisoned step.
+  // One abort event per command: at its first bad step. A poisoned operand
+  // names the abort even when the sum was bad too: that read is the first
+  // cause and is counted by the pool's ECC counters already.
   assign dp_sched_abort_valid_o = step_valid_ex2_q && marker_ex2;
-  assign dp_sched_abort_chan_o  = chan_ex2_q;
+  assign dp_sched_abort_chan_o = chan_ex2_q;
+  assign dp_sched_abort_code_o = poison_ex2_q ? ERR_UNCORRECTABLE : ERR_ACC_ECC;
+
+  // Every check of a stored sum is counted once, except in the later steps
+  // of a command already aborted, which would count the same word again.
+  assign dp_fe_acc_corr_o = step_valid_ex2_q && !inherited_ex2 && acc_corr_ex2_q;
+  assign dp_fe_acc_uncorr_o = step_valid_ex2_q && !inherited_ex2 && acc_uncorr_ex2_q;
 
   // Element-wise results.
   logic [DataW-1:0] mul_low_ex2;
@@ -449,14 +522,13 @@ module iv_lane_dp
   end
 
   // Dot product: the valid terms, their bias and the channel's running sum
-  // (restarted by the command's first step) in one sum, which synthesis
-  // builds as a carry-save tree with a single carry-propagate add at its end.
-  logic [ 2*HalfW-1:0] dot_lane16_ex2[  Halves];
-  logic [ 2*HalfW-1:0] dot_term_ex2  [   Bytes];
-  logic [    AccW-1:0] acc_prev_ex2;
-  logic [    AccW-1:0] dot_sum_ex2;
-  logic [    AccW-1:0] acc_q         [CHANNELS];
-  logic [CHANNELS-1:0] acc_mismatch;
+  // (corrected in EX1, zero at the command's first step) in one sum, which
+  // synthesis builds as a carry-save tree with a single carry-propagate add
+  // at its end. No corrector is in series with it.
+  logic [2*HalfW-1:0] dot_lane16_ex2[Halves];
+  logic [2*HalfW-1:0] dot_term_ex2  [ Bytes];
+  logic [   AccW-1:0] dot_sum_ex2;
+  logic               acc_wr_ex2;
 
   // The sign bit flips by an XOR with the constant 2^(w-1).
   localparam logic [HalfW-1:0] SignFlip8 = HalfW'(1) << (HalfW - 1);
@@ -478,37 +550,16 @@ module iv_lane_dp
     end
   end
 
-  // AND-OR select from the registered one-hot: no decode or priority chain in
-  // front of the sum.
   always_comb begin
-    acc_prev_ex2 = '0;
-    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
-      acc_prev_ex2 = acc_prev_ex2 | (acc_q[chan_index] & {AccW{acc_sel_ex2_q[chan_index]}});
-    end
-  end
-
-  always_comb begin
-    dot_sum_ex2 = acc_prev_ex2 + dot_bias_ex2_q;
+    dot_sum_ex2 = acc_prev_ex2_q + dot_bias_ex2_q;
     for (int unsigned elem = 0; elem < Bytes; elem++) begin
       dot_sum_ex2 = dot_sum_ex2 + AccW'(dot_term_ex2[elem]);
     end
   end
 
-  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_acc
-    logic acc_en;
-    assign acc_en = step_valid_ex2_q && (exe_ex2_q == EXE_DOT) && live_ex2 &&
-        (chan_ex2_q == ChanW'(chan));
-    iv_tmr_reg #(
-        .WIDTH(AccW)
-    ) u_acc (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (acc_en),
-        .d_i       (dot_sum_ex2),
-        .q_o       (acc_q[chan]),
-        .mismatch_o(acc_mismatch[chan])
-    );
-  end
+  // A live dot step's sum goes back to its channel's accumulator, written
+  // with its check bits from the ENC flops a cycle later.
+  assign acc_wr_ex2 = step_valid_ex2_q && (exe_ex2_q == EXE_DOT) && live_ex2;
 
   // Entry kind and result word.
   logic             write_ex2;
@@ -546,6 +597,7 @@ module iv_lane_dp
   logic [   DataW-1:0] result_enc_q;
   logic [   DataW-1:0] vd_word_enc_q;
   logic [   Bytes-1:0] keep_new_enc_q;
+  logic                acc_wr_enc_q;
 
   logic                enc_valid_en;
   logic                enc_valid_mismatch;
@@ -575,12 +627,106 @@ module iv_lane_dp
       // A dot product writes its whole register; element-wise lanes past the
       // count keep the old vd word (read as the step's VD operand).
       keep_new_enc_q <= elementwise_ex2_q ? lane_mask_ex2_q : '1;
+      acc_wr_enc_q   <= acc_wr_ex2;
     end
   end
 
-  // Every TMR register of the unit: accumulators, poison bits, stage valids.
-  assign tmr_mismatch_o = (|acc_mismatch) || col_poison_mismatch || step_valid_ex2_mismatch ||
+  // Every TMR register of the unit: poison bits, stage valids.
+  assign tmr_mismatch_o = col_poison_mismatch || step_valid_ex2_mismatch ||
       chan_poisoned_mismatch || enc_valid_mismatch;
+
+  // ---------------------------------------------------------------------------
+  // Accumulator store: read and corrected in EX1, written back in ENC
+  // ---------------------------------------------------------------------------
+  // Each channel's partial sum sits in plain flops with its Hsiao check bits.
+  // EX1 selects the step's channel with the one-hot registered in DEC,
+  // corrects a single error and registers the result into EX2, so the
+  // corrector never stands in series with the dot sum. A live dot step's sum
+  // is stored from the ENC flops (result_enc_q holds it sign-extended) with
+  // freshly computed check bits; so the two steps ahead of EX1 may not have
+  // reached the store yet, and their sums are forwarded: the EX2 sum (the
+  // newest), else the ENC copy, else the corrected stored word.
+  acc_code_t                 acc_code_q         [CHANNELS];
+  acc_code_t                 acc_word_ex1;
+  logic      [AccCheckW-1:0] acc_syndrome_ex1;
+  logic      [     AccW-1:0] acc_flip_ex1;
+  logic                      acc_check_flip_ex1;
+  logic                      acc_match_ex1;
+  logic      [     AccW-1:0] acc_fixed_ex1;
+  logic                      acc_fwd_ex2_ex1;
+  logic                      acc_fwd_enc_ex1;
+  logic      [     AccW-1:0] acc_prev_ex1;
+  logic                      acc_stored_ex1;
+  logic                      acc_wr_enc;
+  acc_code_t                 acc_code_enc;
+
+  always_comb begin
+    acc_word_ex1 = '0;
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      acc_word_ex1 = acc_word_ex1 | (acc_code_q[chan_index] &
+                                     {AccCodeW{acc_rd_sel_ex1_q[chan_index]}});
+    end
+  end
+
+  assign acc_syndrome_ex1 = acc_check(acc_word_ex1.data) ^ acc_word_ex1.check;
+
+  // A syndrome equal to a data column names the failed data bit; a unit
+  // syndrome a failed check bit (the data is right as it stands).
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < AccW; bit_index++) begin
+      acc_flip_ex1[bit_index] = (acc_syndrome_ex1 == AccColumns[bit_index]);
+    end
+    acc_check_flip_ex1 = 1'b0;
+    for (int unsigned check_index = 0; check_index < AccCheckW; check_index++) begin
+      acc_check_flip_ex1 = acc_check_flip_ex1 || (acc_syndrome_ex1 == AccCheckW'(1 << check_index));
+    end
+  end
+
+  assign acc_match_ex1 = (|acc_flip_ex1) || acc_check_flip_ex1;
+  assign acc_fixed_ex1 = acc_word_ex1.data ^ acc_flip_ex1;
+
+  // The forwarded sums belong to the same command: a channel's next command
+  // starts only after this one retired, and its first step reads nothing.
+  assign acc_wr_enc = enc_valid_q && acc_wr_enc_q;
+  assign acc_fwd_ex2_ex1 = (acc_rd_sel_ex1_q != '0) && acc_wr_ex2 &&
+      (chan_ex2_q == rsp_tag_ex1.chan);
+  assign acc_fwd_enc_ex1 = (acc_rd_sel_ex1_q != '0) && acc_wr_enc &&
+      (chan_enc_q == rsp_tag_ex1.chan);
+  assign acc_stored_ex1 = !acc_fwd_ex2_ex1 && !acc_fwd_enc_ex1;
+
+  always_comb begin
+    if (acc_fwd_ex2_ex1) begin
+      acc_prev_ex1 = dot_sum_ex2;
+    end else if (acc_fwd_enc_ex1) begin
+      acc_prev_ex1 = result_enc_q[AccW-1:0];
+    end else begin
+      acc_prev_ex1 = acc_fixed_ex1;
+    end
+  end
+
+  // Datapath flops: qualified by step_valid_ex2_q like the other EX2 flops.
+  always_ff @(posedge clk_i) begin
+    if (step_valid_ex1) begin
+      acc_prev_ex2_q   <= acc_prev_ex1;
+      acc_corr_ex2_q   <= acc_stored_ex1 && acc_match_ex1;
+      acc_uncorr_ex2_q <= acc_stored_ex1 && (acc_syndrome_ex1 != '0) && !acc_match_ex1;
+    end
+  end
+
+  assign acc_code_enc.data  = result_enc_q[AccW-1:0];
+  assign acc_code_enc.check = acc_check(result_enc_q[AccW-1:0]);
+
+  // Data flops without reset: a channel's word is read only after its
+  // command's first step wrote it.
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_acc
+    logic acc_en;
+    assign acc_en = acc_wr_enc && (chan_enc_q == ChanW'(chan));
+    always_ff @(posedge clk_i) begin
+      if (acc_en) begin
+        acc_code_q[chan] <= acc_code_enc;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ENC: tail merge and Hsiao encode, pushed into the write queue
@@ -623,7 +769,6 @@ module iv_lane_dp
       pool_dp_rsp_i.syndrome,
       pool_dp_rsp_i.stale,
       pool_dp_tag_dec_i.dest,
-      pool_dp_tag_dec_i.first,
       pool_dp_tag_dec_i.step_end,
       info_dec.tag,
       info_dec.scalar[ScalarW-1:HalfW],

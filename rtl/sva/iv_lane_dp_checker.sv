@@ -1,7 +1,8 @@
 // Lane datapath invariants: one write-queue entry per step at a fixed latency,
 // entry kinds derived per channel from the response stream, one abort per
-// command, the decode-stage tag ahead of every response, and the scheduler's
-// command information behind every response from its decode stage on.
+// command, the decode-stage tag ahead of every response, the scheduler's
+// command information behind every response from its decode stage on, and
+// the consequences of an accumulator check (abort code, marker, counts).
 module iv_lane_dp_checker
   import iv_pkg::*;
 #(
@@ -18,7 +19,14 @@ module iv_lane_dp_checker
     input wq_entry_t               dp_wq_entry_o,
     input logic                    dp_sched_abort_valid_o,
     input logic      [  ChanW-1:0] dp_sched_abort_chan_o,
-    input logic      [DataW/8-1:0] keep_new_enc_q
+    input err_e                    dp_sched_abort_code_o,
+    input logic                    dp_fe_acc_corr_o,
+    input logic                    dp_fe_acc_uncorr_o,
+    input logic      [DataW/8-1:0] keep_new_enc_q,
+    // The EX1 check's verdicts on the step in EX2 (the design's flops): the
+    // checker takes the verdict and checks what follows from it.
+    input logic                    acc_corr_ex2_q,
+    input logic                    acc_uncorr_ex2_q
 );
 
   logic checks_off;
@@ -91,17 +99,27 @@ module iv_lane_dp_checker
     end
   end
 
+  // An accumulator abort is known a cycle after its step's response (see
+  // stage one below) and poisons the command from then on.
+  logic             acc_abort_now;
+  logic [ChanW-1:0] s1_chan_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_bad_q     <= '0;
       cmd_poisoned_q <= '0;
-    end else if (rsp_cmd) begin
+    end else begin
       for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
-        if (rsp_chan == ChanW'(chan_index)) begin
+        if (rsp_cmd && (rsp_chan == ChanW'(chan_index))) begin
           step_bad_q[chan_index] <= rsp_step_bad;
           if (step_end) begin
-            cmd_poisoned_q[chan_index] <= rsp_dead || rsp_step_bad;
+            cmd_poisoned_q[chan_index] <= rsp_dead || rsp_step_bad ||
+                (acc_abort_now && (s1_chan_q == ChanW'(chan_index)));
+          end else if (acc_abort_now && (s1_chan_q == ChanW'(chan_index))) begin
+            cmd_poisoned_q[chan_index] <= 1'b1;
           end
+        end else if (acc_abort_now && (s1_chan_q == ChanW'(chan_index))) begin
+          cmd_poisoned_q[chan_index] <= 1'b1;
         end
       end
     end
@@ -270,8 +288,8 @@ module iv_lane_dp_checker
 
   // Stage one: after the response cycle (the abort is reported here).
   logic                 s1_valid_q;
-  logic  [   ChanW-1:0] s1_chan_q;
   logic  [RegAddrW-1:0] s1_dest_q;
+  logic                 s1_first_q;
   logic                 s1_last_q;
   logic                 s1_elementwise_q;
   kind_e                s1_kind_q;
@@ -288,9 +306,52 @@ module iv_lane_dp_checker
     if (step_end) begin
       s1_chan_q        <= rsp_chan;
       s1_dest_q        <= pool_dp_rsp_i.tag.dest;
+      s1_first_q       <= pool_dp_rsp_i.tag.first;
       s1_last_q        <= pool_dp_rsp_i.tag.last;
       s1_elementwise_q <= step_elementwise;
       s1_kind_q        <= rsp_kind;
+    end
+  end
+
+  // The kind from the responses, revised by the accumulator check: a later
+  // step of a command aborted by its sum is dead whatever its operands were
+  // (a step behind the aborted one may have been classified before the
+  // abort was known), and a step that would have been normal becomes the
+  // marker when its sum was uncorrectable.
+  logic  [CHANNELS-1:0] acc_aborted_q;
+  logic                 s1_acc_aborted;
+  kind_e                s1_kind;
+
+  always_comb begin
+    s1_acc_aborted = 1'b0;
+    for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+      if (s1_chan_q == ChanW'(chan_index)) begin
+        s1_acc_aborted = acc_aborted_q[chan_index];
+      end
+    end
+  end
+
+  always_comb begin
+    if (!s1_first_q && s1_acc_aborted) begin
+      s1_kind = KIND_DEAD;
+    end else if ((s1_kind_q == KIND_NORMAL) && acc_uncorr_ex2_q) begin
+      s1_kind = KIND_MARKER;
+    end else begin
+      s1_kind = s1_kind_q;
+    end
+  end
+
+  assign acc_abort_now = s1_valid_q && (s1_kind_q == KIND_NORMAL) && (s1_kind == KIND_MARKER);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_aborted_q <= '0;
+    end else if (s1_valid_q) begin
+      for (int unsigned chan_index = 0; chan_index < CHANNELS; chan_index++) begin
+        if (s1_chan_q == ChanW'(chan_index)) begin
+          acc_aborted_q[chan_index] <= acc_abort_now || (s1_acc_aborted && !s1_first_q);
+        end
+      end
     end
   end
 
@@ -316,7 +377,7 @@ module iv_lane_dp_checker
       s2_dest_q        <= s1_dest_q;
       s2_last_q        <= s1_last_q;
       s2_elementwise_q <= s1_elementwise_q;
-      s2_kind_q        <= s1_kind_q;
+      s2_kind_q        <= s1_kind;
     end
   end
 
@@ -348,7 +409,31 @@ module iv_lane_dp_checker
 
   a_abort_once :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      dp_sched_abort_valid_o == (s1_valid_q && (s1_kind_q == KIND_MARKER)));
+      dp_sched_abort_valid_o == (s1_valid_q && (s1_kind == KIND_MARKER)));
+
+  // A poisoned operand names the abort; an uncorrectable sum alone ACC_ECC.
+  a_abort_code :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      dp_sched_abort_valid_o |->
+      (dp_sched_abort_code_o == ((s1_kind_q == KIND_MARKER) ? ERR_UNCORRECTABLE : ERR_ACC_ECC)));
+
+  // The counts: one per checked sum, none in a dead step; an uncorrectable
+  // sum always aborts its command.
+  a_acc_corr_count :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      dp_fe_acc_corr_o == (s1_valid_q && (s1_kind != KIND_DEAD) && acc_corr_ex2_q));
+
+  a_acc_uncorr_count :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      dp_fe_acc_uncorr_o == (s1_valid_q && (s1_kind != KIND_DEAD) && acc_uncorr_ex2_q));
+
+  a_acc_uncorr_aborts :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      dp_fe_acc_uncorr_o |-> dp_sched_abort_valid_o);
+
+  a_acc_verdict_one :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      s1_valid_q |-> !(acc_corr_ex2_q && acc_uncorr_ex2_q));
 
   a_abort_chan :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -370,6 +455,13 @@ module iv_lane_dp_checker
 
   c_dp_poison :
   cover property (@(posedge clk_i) disable iff (checks_off) dp_sched_abort_valid_o);
+
+  c_dp_acc_corrected :
+  cover property (@(posedge clk_i) disable iff (checks_off) dp_fe_acc_corr_o);
+
+  c_dp_acc_abort :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      dp_sched_abort_valid_o && (dp_sched_abort_code_o == ERR_ACC_ECC));
 
   c_dp_poison_cleared :
   cover property (@(posedge clk_i) disable iff (checks_off)
@@ -418,5 +510,10 @@ bind iv_lane_dp iv_lane_dp_checker #(
     .dp_wq_entry_o         (dp_wq_entry_o),
     .dp_sched_abort_valid_o(dp_sched_abort_valid_o),
     .dp_sched_abort_chan_o (dp_sched_abort_chan_o),
-    .keep_new_enc_q        (keep_new_enc_q)
+    .dp_sched_abort_code_o (dp_sched_abort_code_o),
+    .dp_fe_acc_corr_o      (dp_fe_acc_corr_o),
+    .dp_fe_acc_uncorr_o    (dp_fe_acc_uncorr_o),
+    .keep_new_enc_q        (keep_new_enc_q),
+    .acc_corr_ex2_q        (acc_corr_ex2_q),
+    .acc_uncorr_ex2_q      (acc_uncorr_ex2_q)
 );

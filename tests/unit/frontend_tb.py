@@ -49,17 +49,18 @@ CHAN_NAME = {CMD_LO: "CMD_LO", CMD_HI: "CMD_HI", STATUS: "STATUS", ERR_DETAIL: "
 
 G_ID, G_PARAMS, G_SCRUB_CTRL, G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST, \
     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_FAULT_ENABLE, G_INIT_STATUS, \
-    G_FIFO_CORR = range(0, 0x70, 8)
+    G_FIFO_CORR, G_GS_PARITY, G_DATA_ECC = range(0, 0x80, 8)
 GLOBAL_TYPE = {G_ID: "RO", G_PARAMS: "RO", G_SCRUB_CTRL: "RW", G_SCRUB_STATUS: "RO",
                G_SCRUB_ERR: "RO", G_ECC_CORR: "RO", G_ECC_UNCORR: "RO", G_ECC_LAST: "RO",
                G_FIX_STATUS: "RO", G_TMR_MISMATCH: "RO", G_FAULT_STATUS: "W1C",
-               G_FAULT_ENABLE: "RW", G_INIT_STATUS: "RO", G_FIFO_CORR: "RO"}
+               G_FAULT_ENABLE: "RW", G_INIT_STATUS: "RO", G_FIFO_CORR: "RO", G_GS_PARITY: "RO",
+               G_DATA_ECC: "RO"}
 GLOBAL_NAME = {G_ID: "ID", G_PARAMS: "PARAMS", G_SCRUB_CTRL: "SCRUB_CTRL",
                G_SCRUB_STATUS: "SCRUB_STATUS", G_SCRUB_ERR: "SCRUB_ERR", G_ECC_CORR: "ECC_CORR",
                G_ECC_UNCORR: "ECC_UNCORR", G_ECC_LAST: "ECC_LAST", G_FIX_STATUS: "FIX_STATUS",
                G_TMR_MISMATCH: "TMR_MISMATCH", G_FAULT_STATUS: "FAULT_IRQ_STATUS",
                G_FAULT_ENABLE: "FAULT_IRQ_ENABLE", G_INIT_STATUS: "INIT_STATUS",
-               G_FIFO_CORR: "FIFO_CORR"}
+               G_FIFO_CORR: "FIFO_CORR", G_GS_PARITY: "GS_PARITY", G_DATA_ECC: "DATA_ECC"}
 ID_VALUE = (0x0001_0000 << 32) | 0x4956_4543
 
 IRQ_DONE, IRQ_ERROR, IRQ_FLAG = 1, 2, 4
@@ -70,7 +71,8 @@ CTRL_RESUME, CTRL_FLUSH, CTRL_CLEAR_FLAGS = 1, 2, 4
 # writes alone: a read next to a change may see the value one cycle old.
 CHAN_EVENT_REGS = (STATUS, ERR_DETAIL, IRQ_STATUS, RETIRED)
 GLOBAL_EVENT_REGS = (G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST,
-                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_INIT_STATUS, G_FIFO_CORR)
+                     G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_STATUS, G_INIT_STATUS, G_FIFO_CORR,
+                     G_GS_PARITY, G_DATA_ECC)
 
 # Pool port requesters and the ECC_LAST source codes (specification: Global page).
 SRC_INIT, SRC_FIX, SRC_SCRUB, SRC_WQ, SRC_BUS, SRC_CMD, SRC_GS = range(7)
@@ -168,6 +170,9 @@ class RegMap:
         self.fix_drop = 0
         self.tmr_mismatch = 0
         self.fifo_corr = 0
+        self.gs_parity = 0
+        self.acc_corr = 0
+        self.acc_uncorr = 0
         self.fault_status = 0
         self.fault_enable = FAULT_UNCORR
 
@@ -238,6 +243,8 @@ class RegMap:
         regs[("g", G_FAULT_ENABLE)] = self.fault_enable
         regs[("g", G_INIT_STATUS)] = inputs["init_done"]
         regs[("g", G_FIFO_CORR)] = self.fifo_corr
+        regs[("g", G_GS_PARITY)] = self.gs_parity
+        regs[("g", G_DATA_ECC)] = self.acc_corr | self.acc_uncorr << 32
         irq = 0
         for chan in range(self.cfg.channels):
             if self.irq_status[chan] & self.irq_enable[chan]:
@@ -330,6 +337,16 @@ class RegMap:
         self.tmr_mismatch = sat_inc(self.tmr_mismatch)
         self.fault_status |= FAULT_TMR
 
+    def data_event(self, parity, corr, uncorr):
+        """Protected data stores: counted only, no fault IRQ bit (the
+        command's abort reports through the channel's ERROR IRQ)."""
+        if parity:
+            self.gs_parity = sat_inc(self.gs_parity)
+        if corr:
+            self.acc_corr = sat_inc(self.acc_corr)
+        if uncorr:
+            self.acc_uncorr = sat_inc(self.acc_uncorr)
+
     def fifo_corrected(self, reports):
         """`reports` FIFOs each reported one corrected entry this cycle."""
         self.fifo_corr = min(self.fifo_corr + reports, COUNTER_MAX)
@@ -394,7 +411,7 @@ OUT_SIGNALS = ("wb_cyc_i", "wb_stb_i", "wb_we_i", "wb_adr_i", "wb_dat_i", "wb_se
                "fe_chk_win_we_o", "fe_chk_win_chan_o", "fe_chk_win_sel_o", "fe_chk_win_base_o",
                "fe_chk_win_limit_o", "fe_chk_lock_set_o", "fe_chk_query_addr_o",
                "chk_fe_query_hit_o", "fe_arb_valid_o", "fe_arb_req_o", "arb_fe_grant_o",
-               "fe_scrub_enable_o", "irq_o", "irq_fault_o")
+               "fe_scrub_enable_o", "irq_o", "irq_fault_o", "store_fe_busy_i")
 
 
 class Bench:
@@ -461,6 +478,8 @@ class Bench:
         self.cur_tmr = 0
         self.next_corr = []
         self.cur_corr = 0
+        self.next_data = []
+        self.cur_data = (0, 0, 0)
         self.bus_rsp = {}
         self.injects = deque()
         self.cur_rsp = {"valid": 0}
@@ -680,6 +699,11 @@ class Bench:
         """Drive fifo_fe_corrected_i with these vectors, one per cycle from the next."""
         self.next_corr.extend(vectors)
 
+    def data_pulses(self, vectors):
+        """Drive (gs_fe_parity_err_i, dp_fe_acc_corr_i, dp_fe_acc_uncorr_i)
+        with these triples, one per cycle from the next."""
+        self.next_data.extend(vectors)
+
     def pop(self, chan):
         self.pops.append(chan)
 
@@ -727,6 +751,9 @@ class Bench:
         for name in ("scrub_fe_addr_i", "scrub_fe_sweeps_i", "scrub_fe_uncorr_count_i",
                      "scrub_fe_last_addr_i", "scrub_fe_last_syndrome_i"):
             self._set(name, 0)
+        for name in ("gs_fe_parity_err_i", "dp_fe_acc_corr_i", "dp_fe_acc_uncorr_i"):
+            self._set(name, 0)
+        self._set("store_fe_busy_i", 0)
 
     async def _run(self):
         dut = self.dut
@@ -866,6 +893,10 @@ class Bench:
         self._set("tmr_fe_mismatch_i", self.cur_tmr)
         self.cur_corr = self.next_corr.pop(0) if self.next_corr else 0
         self._set(self.corrected_port, self.cur_corr)
+        self.cur_data = self.next_data.pop(0) if self.next_data else (0, 0, 0)
+        self._set("gs_fe_parity_err_i", self.cur_data[0])
+        self._set("dp_fe_acc_corr_i", self.cur_data[1])
+        self._set("dp_fe_acc_uncorr_i", self.cur_data[2])
         self._set("init_done_i", self.init_done)
 
     def _sample(self):
@@ -895,7 +926,7 @@ class Bench:
             else:
                 responded = self._on_response(now, "ack" if ack else "err", sig["wb_dat_o"])
         # 3. STALL.
-        self._check_stall(now, stall, responded)
+        self._check_stall(now, stall, responded, sig["store_fe_busy_i"])
         # 4. Pool window access: query, request, grant.
         self._track_window(now, sig)
         # 5. Acceptance.
@@ -942,6 +973,7 @@ class Bench:
         if self.cur_tmr:
             self.model.tmr_event()
         self.model.fifo_corrected(bin(self.cur_corr).count("1"))
+        self.model.data_event(*self.cur_data)
         # 10. Neighbour updates, visible next cycle.
         if sig["fe_fifo_push_o"]:
             for chan in range(self.cfg.channels):
@@ -1019,8 +1051,10 @@ class Bench:
         req.done.set()
         return req
 
-    def _check_stall(self, now, stall, responded):
-        must = may = False
+    def _check_stall(self, now, stall, responded, store_busy=0):
+        # The command store's busy cycle stalls the bus on its own (the
+        # specification's command store section).
+        must = may = bool(store_busy)
         for win in self.wins:
             if win.accept >= now:
                 continue
@@ -1319,7 +1353,7 @@ async def test_reset_values(dut):
         assert values[global_addr(G_FAULT_ENABLE)] == FAULT_UNCORR
         assert values[global_addr(G_INIT_STATUS)] == 1
         for offset in (G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST, G_FIX_STATUS, G_TMR_MISMATCH,
-                       G_FAULT_STATUS, G_FIFO_CORR):
+                       G_FAULT_STATUS, G_FIFO_CORR, G_GS_PARITY, G_DATA_ECC):
             assert values[global_addr(offset)] == 0, GLOBAL_NAME[offset]
         assert int(dut.wb_stall_o.value) == 0
 
@@ -1547,7 +1581,7 @@ async def test_command_push(dut):
 async def test_err_decode(dut):
     """Every ERR case of the address map, with no side effect: partial SEL,
     misaligned, unmapped channel offsets, channels past CHANNELS, global
-    offsets past FIFO_CORR, pool registers past NREG, read-only writes."""
+    offsets past DATA_ECC, pool registers past NREG, read-only writes."""
     bench = await started(dut, 15)
     cfg, rng = bench.cfg, bench.rng
 
@@ -1857,11 +1891,14 @@ async def test_counter_saturation(dut):
         counter(("u_fix_writeback_count",)).value = near
         counter(("u_fix_drop_count",)).value = near
         counter(("u_tmr_mismatch_count",)).value = near
+        for name in ("u_gs_parity_count", "u_acc_corr_count", "u_acc_uncorr_count"):
+            counter((name,)).value = near
         for chan in range(cfg.channels):
             counter(("gen_chan_page", chan, "u_retired_count")).value = near
         model = bench.model
         model.ecc_corr = model.ecc_uncorr = model.fix_writeback = model.fix_drop = near
         model.tmr_mismatch = near
+        model.gs_parity = model.acc_corr = model.acc_uncorr = near
         model.retired = [near] * cfg.channels
         bench.settle = 3
         await bench.cycles(3)
@@ -1870,6 +1907,7 @@ async def test_counter_saturation(dut):
             bench.inject_response(SRC_SCRUB, 1, corrected=1, syndrome=single_error_syndrome(rng))
             bench.inject_response(SRC_CMD, 2, uncorrectable=1, syndrome=double_error_syndrome(rng))
             bench.fix_pulse(writeback=1, drop=1)
+            bench.data_pulses([(1, 1, 1)])
             for chan in range(cfg.channels):
                 bench.event("done" if chan % 2 else "error", chan)
             await bench.cycles(3)
@@ -1878,9 +1916,10 @@ async def test_counter_saturation(dut):
         assert model.ecc_corr == COUNTER_MAX and model.retired[0] == COUNTER_MAX
         reqs = await bench.dump_and_check()
         values = {req.adr: req.rdata for req in reqs}
-        for offset in (G_ECC_CORR, G_ECC_UNCORR, G_TMR_MISMATCH):
+        for offset in (G_ECC_CORR, G_ECC_UNCORR, G_TMR_MISMATCH, G_GS_PARITY):
             assert values[global_addr(offset)] == COUNTER_MAX, GLOBAL_NAME[offset]
         assert values[global_addr(G_FIX_STATUS)] == COUNTER_MAX | COUNTER_MAX << 32
+        assert values[global_addr(G_DATA_ECC)] == COUNTER_MAX | COUNTER_MAX << 32
         for chan in range(cfg.channels):
             assert values[chan_addr(chan, RETIRED)] == COUNTER_MAX
 
@@ -2346,8 +2385,8 @@ async def test_fifo_corr(dut):
         for offset in (G_ECC_CORR, G_ECC_UNCORR, G_FIX_STATUS, G_TMR_MISMATCH):
             req = await bench.read(global_addr(offset))
             assert req.rdata == 0, f"{GLOBAL_NAME[offset]} moved with FIFO reports"
-        # The next address past FIFO_CORR is unmapped.
-        req = await bench.read(global_addr(G_FIFO_CORR + 8))
+        # The next address past DATA_ECC, the last global register, is unmapped.
+        req = await bench.read(global_addr(G_DATA_ECC + 8))
         assert req.kind == "err"
         await bench.dump_and_check()
 
@@ -2551,3 +2590,91 @@ async def test_fifo_corr_saturation(dut):
         await bench.dump_and_check()
 
     await bench.guarded(body(), 5000)
+
+
+@cocotb.test()
+async def test_data_store_counters(dut):
+    """GS_PARITY (0x70) and DATA_ECC (0x78, corrected accumulator words in
+    [31:0], uncorrectable ones in [63:32]): reset 0, one count per pulse,
+    pulses of all three inputs in one cycle and back to back, reads next to
+    pulses; no fault IRQ bit is raised (the aborts report through the
+    channel's ERROR IRQ); read-only; the other counters do not move."""
+    bench = await started(dut, 29)
+    rng = bench.rng
+
+    async def body():
+        await bench.write(global_addr(G_FAULT_ENABLE), 7)
+        for offset in (G_GS_PARITY, G_DATA_ECC):
+            req = await bench.read(global_addr(offset))
+            assert req.kind == "ack" and req.rdata == 0, f"{GLOBAL_NAME[offset]} at reset"
+        # Each input alone, read back after each, counted from the spec.
+        parity = corr = uncorr = 0
+        for triple in ((1, 0, 0), (0, 1, 0), (0, 0, 1), (1, 1, 1), (0, 1, 1)):
+            bench.data_pulses([triple])
+            await bench.cycles(3)
+            parity, corr, uncorr = parity + triple[0], corr + triple[1], uncorr + triple[2]
+            req = await bench.read(global_addr(G_GS_PARITY))
+            assert req.rdata == parity, f"GS_PARITY {req.rdata}, expected {parity}"
+            req = await bench.read(global_addr(G_DATA_ECC))
+            assert req.rdata == corr | uncorr << 32, f"DATA_ECC 0x{req.rdata:x}"
+            assert int(dut.irq_fault_o.value) == 0, "a data store event raised irq_fault_o"
+        # Back to back on every cycle, then random streams with reads.
+        bench.data_pulses([(1, 1, 1)] * 7)
+        await bench.cycles(10)
+        parity, corr, uncorr = parity + 7, corr + 7, uncorr + 7
+        req = await bench.read(global_addr(G_DATA_ECC))
+        assert req.rdata == corr | uncorr << 32, f"DATA_ECC 0x{req.rdata:x}"
+        for _ in range(60):
+            bench.data_pulses([tuple(rng.getrandbits(1) for _ in range(3))
+                               for _ in range(rng.randint(1, 6))])
+            for _ in range(rng.randint(0, 3)):
+                bench.submit(False, global_addr(rng.choice((G_GS_PARITY, G_DATA_ECC))),
+                             gap=rng.choice((0, 0, 1)))
+            await bench.cycles(rng.randint(1, 8))
+        await bench.drain()
+        await bench.cycles(3)
+        model = bench.model
+        assert model.gs_parity > parity and model.acc_corr > corr and model.acc_uncorr > uncorr
+        req = await bench.read(global_addr(G_FAULT_STATUS))
+        assert req.rdata == 0, f"FAULT_IRQ_STATUS 0x{req.rdata:x} after data store events"
+        # Read-only: a write gets ERR and changes nothing.
+        for offset in (G_GS_PARITY, G_DATA_ECC):
+            for value in (0, WORD_MASK):
+                req = await bench.write(global_addr(offset), value)
+                assert req.kind == "err", f"a write to {GLOBAL_NAME[offset]} must get ERR"
+        for offset in (G_ECC_CORR, G_ECC_UNCORR, G_FIX_STATUS, G_TMR_MISMATCH, G_FIFO_CORR):
+            req = await bench.read(global_addr(offset))
+            assert req.rdata == 0, f"{GLOBAL_NAME[offset]} moved with data store events"
+        await bench.dump_and_check()
+
+    await bench.guarded(body(), 20000)
+
+
+@cocotb.test()
+async def test_store_busy_stall(dut):
+    """The command store's busy flag (its port writes a buffered push) holds
+    STALL high in that cycle, whatever else is going on: the monitor requires
+    STALL in every busy cycle, no request is accepted while it is high, and
+    register traffic around busy cycles keeps its responses and order."""
+    bench = await started(dut, 31)
+    rng = bench.rng
+
+    async def body():
+        busy_cycles = 0
+        for _ in range(40):
+            for _ in range(rng.randint(1, 4)):
+                bench.submit(rng.random() < 0.5, chan_addr(rng.randrange(bench.cfg.channels),
+                                                           rng.choice((IRQ_ENABLE, RD_WINDOW))),
+                             rng.getrandbits(64), gap=rng.choice((0, 0, 1)))
+            for _ in range(rng.randint(1, 3)):
+                await RisingEdge(dut.clk_i)
+                busy = int(rng.random() < 0.5)
+                dut.store_fe_busy_i.value = busy
+                busy_cycles += busy
+            await RisingEdge(dut.clk_i)
+            dut.store_fe_busy_i.value = 0
+        await bench.drain()
+        assert busy_cycles >= 20, f"only {busy_cycles} busy cycles"
+        await bench.dump_and_check()
+
+    await bench.guarded(body(), 20000)

@@ -2,7 +2,9 @@
 feeding command responses step by step (channels interleaved by slices, other
 requesters' responses and idle cycles between), each with its decode-stage tag
 one cycle ahead as the pool gives it, and checks every write-queue entry and
-abort against the reference model; dot and axpy also against NumPy."""
+abort against the reference model; dot and axpy also against NumPy. Upsets
+of the stored dot accumulators are injected into the design's accumulator
+flops between steps."""
 import random
 import sys
 from pathlib import Path
@@ -35,6 +37,10 @@ OTHER_SOURCES = (0, 1, 2, 3, 4, 6)
 OPND_VS1, OPND_VS2, OPND_VD = 0, 1, 2
 EXE = {model.OP_ADD: 0, model.OP_SUB: 1, model.OP_MUL: 2, model.OP_AXPY: 3, model.OP_DOT: 4}
 ACC_BITS = 48
+# Accumulator word as stored: 48 data bits below 7 Hsiao check bits.
+ACC_CODE_BITS = 55
+# Abort codes (err_e in iv_pkg).
+ERR_UNCORRECTABLE, ERR_ACC_ECC = 5, 8
 
 # Packed layouts from iv_pkg, MSB first in declaration order.
 INFO_FIELDS = [("exe", 3), ("ew16", 1), ("scalar_form", 1), ("tag", 8), ("scalar", 32),
@@ -85,8 +91,11 @@ class Job:
     entries the model predicts."""
 
     def __init__(self, rng, chan, opcode, ew16, count, form="plain", poison=None,
-                 elements=None, scalar=None, cut_after_poison=None):
+                 elements=None, scalar=None, cut_after_poison=None, acc_upset=None):
         self.chan = chan
+        # (step, bits): before `step` is delivered, `bits` bits of the
+        # channel's stored accumulator are flipped (the step reads it).
+        self.acc_upset = acc_upset
         ew = 16 if ew16 else 8
         lanes = lanes_of(ew)
         self.nsteps = -(-count // lanes)
@@ -160,8 +169,18 @@ class Job:
             bad["corrected"] = 0
             bad["data"] = rng.getrandbits(VLEN)
             bad["syndrome"] = rng.getrandbits(8) | 1
-            if cut_after_poison is not None:
-                self.steps = self.steps[:min(self.nsteps, step + 1 + cut_after_poison)]
+        # The step that aborts the command: a poisoned operand, or an
+        # uncorrectable (two-bit) accumulator read by the step.
+        self.abort_step = None
+        self.abort_code = None
+        if poison is not None:
+            self.abort_step, self.abort_code = poison[0], ERR_UNCORRECTABLE
+        if acc_upset is not None and acc_upset[1] == 2:
+            assert 0 < acc_upset[0] < self.nsteps and dot
+            if self.abort_step is None or acc_upset[0] < self.abort_step:
+                self.abort_step, self.abort_code = acc_upset[0], ERR_ACC_ECC
+        if self.abort_step is not None and cut_after_poison is not None:
+            self.steps = self.steps[:min(self.nsteps, self.abort_step + 1 + cut_after_poison)]
 
     def expected_entry(self, step):
         """The fields checked in the entry of one delivered step. The
@@ -169,8 +188,8 @@ class Job:
         register (wr_inc 1) and they raise no sticky flag."""
         dot = self.info["exe"] == EXE[model.OP_DOT]
         last = step == self.nsteps - 1
-        if self.poison is not None and step >= self.poison[0]:
-            if step == self.poison[0]:
+        if self.abort_step is not None and step >= self.abort_step:
+            if step == self.abort_step:
                 return {"write": 0, "last": 1, "aborted": 1, "flags": 0, "chan": self.chan}
             return {"write": 0, "last": 0, "flags": 0, "chan": self.chan}
         if dot and not last:
@@ -214,7 +233,10 @@ class DpBench:
         self.cycle = 0
         self.expected = {}     # cycle -> expected entry
         self.aborts = []       # (chan, first cycle allowed, last cycle allowed)
-        self.seen_aborts = []  # (cycle, chan)
+        self.seen_aborts = []  # (cycle, chan, code)
+        # Accumulator checks: expected and seen cycles of the count pulses.
+        self.acc_expect = {"corr": [], "uncorr": []}
+        self.acc_seen = {"corr": [], "uncorr": []}
         self.entries = 0
         self.decoding = {}     # the response whose tag is in the decode stage
         # Channels without a command in flight, from the given cycle on: their
@@ -222,6 +244,7 @@ class DpBench:
         self.quiet_from = {chan: 0 for chan in range(self.channels)}
         self.scramble_rate = 0.0
         self.scrambles = 0
+        self.upsets = 0
 
     async def start(self):
         dut = self.dut
@@ -278,7 +301,12 @@ class DpBench:
                     f"({want['label']}); entry {got}")
             self.entries += 1
         if int(dut.dp_sched_abort_valid_o.value):
-            self.seen_aborts.append((self.cycle, int(dut.dp_sched_abort_chan_o.value)))
+            self.seen_aborts.append((self.cycle, int(dut.dp_sched_abort_chan_o.value),
+                                     int(dut.dp_sched_abort_code_o.value)))
+        if int(dut.dp_fe_acc_corr_o.value):
+            self.acc_seen["corr"].append(self.cycle)
+        if int(dut.dp_fe_acc_uncorr_o.value):
+            self.acc_seen["uncorr"].append(self.cycle)
         assert int(dut.tmr_mismatch_o.value) == 0, f"cycle {self.cycle}: TMR mismatch without an upset"
         await Timer(1, unit="ns")
         if info_update is not None:
@@ -332,6 +360,8 @@ class DpBench:
                     await self.cycle_step(self.filler(), (current, job.info))
                     await self.cycle_step(self.filler())
             job, step = started[current]
+            if job.acc_upset is not None and job.acc_upset[0] == step:
+                await self.upset_accumulator(job)
             for response in job.steps[step]:
                 while rng.random() < gap_rate:
                     await self.cycle_step(self.filler())
@@ -341,9 +371,13 @@ class DpBench:
             entry["label"] = f"channel {job.chan} step {step} of {model.decode(job.cmd)}"
             assert end_cycle + ENTRY_LATENCY not in self.expected
             self.expected[end_cycle + ENTRY_LATENCY] = entry
-            if job.poison is not None and step == job.poison[0]:
+            if step == job.abort_step:
                 self.aborts.append((job.chan, end_cycle - len(job.steps[step]) + 1,
-                                    end_cycle + ENTRY_LATENCY + 1))
+                                    end_cycle + ENTRY_LATENCY + 1, job.abort_code))
+            if job.acc_upset is not None and job.acc_upset[0] == step:
+                # Counted in EX2, the cycle after the step's last response.
+                kind = "corr" if job.acc_upset[1] == 1 else "uncorr"
+                self.acc_expect[kind].append(end_cycle + 1)
             step += 1
             slice_left -= 1
             if step == len(job.steps):
@@ -359,16 +393,36 @@ class DpBench:
             await self.cycle_step(self.filler())
         self.check_aborts()
 
+    async def upset_accumulator(self, job):
+        """Let the channel's previous step reach the accumulator store (EX1,
+        EX2, ENC), then flip the job's number of distinct bits of the stored
+        word, data or check bits."""
+        for _ in range(ENTRY_LATENCY + 2):
+            await self.cycle_step(self.filler())
+        word = self.dut.acc_code_q[job.chan]
+        bits = self.rng.sample(range(ACC_CODE_BITS), job.acc_upset[1])
+        mask = sum(1 << bit for bit in bits)
+        word.value = int(word.value) ^ mask
+        self.upsets += 1
+
     def check_aborts(self):
         assert len(self.seen_aborts) == len(self.aborts), (
-            f"{len(self.seen_aborts)} abort events for {len(self.aborts)} poisoned commands: "
+            f"{len(self.seen_aborts)} abort events for {len(self.aborts)} aborted commands: "
             f"seen {self.seen_aborts}, expected {self.aborts}")
         pending = list(self.aborts)
-        for cycle, chan in self.seen_aborts:
+        for cycle, chan, code in self.seen_aborts:
             match = [a for a in pending if a[0] == chan and a[1] <= cycle <= a[2]]
             assert match, f"abort event for channel {chan} in cycle {cycle}, expected {pending}"
+            assert code == match[0][3], (
+                f"abort of channel {chan} in cycle {cycle} with code {code}, expected {match[0][3]}")
             pending.remove(match[0])
         self.aborts, self.seen_aborts = [], []
+        for kind in ("corr", "uncorr"):
+            assert self.acc_seen[kind] == self.acc_expect[kind], (
+                f"accumulator {kind} pulses in cycles {self.acc_seen[kind][:8]}, expected "
+                f"{self.acc_expect[kind][:8]}")
+        self.acc_expect = {"corr": [], "uncorr": []}
+        self.acc_seen = {"corr": [], "uncorr": []}
 
 
 OPS = [model.OP_ADD, model.OP_SUB, model.OP_MUL, model.OP_AXPY, model.OP_DOT]
@@ -520,3 +574,47 @@ async def poisoned_steps(dut):
             jobs.append(Job(rng, chan, opcode, ew16, count, form))
     await bench.run(jobs)
     assert poisoned > 60
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def accumulator_upsets(dut):
+    """Upsets of a stored partial accumulator, read by the next dot step: one
+    bit (data or check) is corrected where the step reads it, counted once
+    on dp_fe_acc_corr_o, and the result is exact (model and NumPy); two bits
+    abort the command at that step before its write (marker entry, one
+    abort with ACC_ECC, one dp_fe_acc_uncorr_o pulse, later steps dead), and
+    the channel's next command runs normally. With a poisoned operand in the
+    same step the abort is UNCORRECTABLE and the word is still counted.
+    Clean commands of every operation run on the channels in between."""
+    rng = random.Random(6)
+    bench = DpBench(dut, rng)
+    await bench.start()
+    jobs = []
+    singles = doubles = both = 0
+    for index in range(150):
+        chan = rng.randrange(bench.channels)
+        ew16 = rng.randrange(2)
+        lanes = 4 if ew16 else 8
+        if index % 3 == 2:
+            opcode = rng.choice(OPS)
+            count = rng.randint(1, 12 * lanes)
+            jobs.append(Job(rng, chan, opcode, ew16, count, rng.choice(forms_of(opcode))))
+            continue
+        count = rng.randint(lanes + 1, 24 * lanes)
+        nsteps = -(-count // lanes)
+        form = rng.choice(["plain", "sf", "same"])
+        step = rng.choice([1, nsteps - 1, rng.randrange(1, nsteps)])
+        bits = 1 if rng.random() < 0.55 else 2
+        poison = None
+        if bits == 2 and rng.random() < 0.2:
+            poison = (step, rng.randrange(2 if form == "plain" else 1))
+            both += 1
+        job = Job(rng, chan, model.OP_DOT, ew16, count, form, poison=poison,
+                  cut_after_poison=rng.choice([None, None, 0, 2]) if bits == 2 else None,
+                  acc_upset=(step, bits))
+        numpy_check(job)
+        jobs.append(job)
+        singles += bits == 1
+        doubles += bits == 2
+    await bench.run(jobs)
+    assert bench.upsets == singles + doubles and singles > 30 and doubles > 30 and both > 3

@@ -75,6 +75,10 @@ module tb_frontend
     input  logic                              fix_fe_drop_i,
     input  logic                              tmr_fe_mismatch_i,
     input  logic                              init_done_i,
+    input  logic                              gs_fe_parity_err_i,
+    input  logic                              dp_fe_acc_corr_i,
+    input  logic                              dp_fe_acc_uncorr_i,
+    input  logic                              store_fe_busy_i,
     // Interrupts
     output logic      [         CHANNELS-1:0] irq_o,
     output logic                              irq_fault_o
@@ -166,6 +170,10 @@ module tb_frontend
       .fix_fe_drop_i           (fix_fe_drop_i),
       .tmr_fe_mismatch_i       (tmr_fe_mismatch_i),
       .init_done_i             (init_done_i),
+      .gs_fe_parity_err_i      (gs_fe_parity_err_i),
+      .dp_fe_acc_corr_i        (dp_fe_acc_corr_i),
+      .dp_fe_acc_uncorr_i      (dp_fe_acc_uncorr_i),
+      .store_fe_busy_i         (store_fe_busy_i),
       .irq_o                   (irq_o),
       .irq_fault_o             (irq_fault_o)
   );

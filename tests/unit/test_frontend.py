@@ -18,7 +18,8 @@ MAIN_TESTS = [
     "test_err_decode", "test_window_lock", "test_channel_irq", "test_global_counters",
     "test_counter_saturation", "test_pool_window", "test_cyc_drop", "test_random_traffic",
     "test_reset_in_operation", "test_cocotbext_wishbone_master", "test_fifo_corr",
-    "test_ecc_last_sources", "test_push_structure",
+    "test_ecc_last_sources", "test_push_structure", "test_data_store_counters",
+    "test_store_busy_stall",
 ]
 
 CONFIGS = [

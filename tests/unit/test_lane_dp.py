@@ -1,6 +1,6 @@
 """Unit test of iv_lane_dp: every operation on both element widths against
 the reference model, full-length dot products against NumPy, tail merge,
-poisoned steps."""
+poisoned steps, accumulator upsets corrected, counted or aborting."""
 import os
 import sys
 from pathlib import Path
@@ -35,4 +35,4 @@ def lane_dp_sources():
 def test_lane_dp():
     iv_runner.run("unit_lane_dp", "iv_lane_dp", lane_dp_sources(), "lane_dp_tb",
                   parameters={"CHANNELS": 8}, seed=600, build_args=FAST_SECDED)
-    assert cocotb_tests_run("unit_lane_dp") == 5
+    assert cocotb_tests_run("unit_lane_dp") == 6
