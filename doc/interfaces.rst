@@ -88,20 +88,50 @@ Control path
 ============
 
 iv_cmd_fifo #(FIFO_DEPTH)
-  ``input fe_fifo_push_i``, ``input cmd_t fe_fifo_cmd_i``,
-  ``output fifo_fe_full_o``, ``output [3:0] fifo_fe_level_o``,
-  ``output fifo_sched_head_valid_o``, ``output cmd_t fifo_sched_head_o``
-  (decoded), ``output fifo_sched_head_ecc_err_o`` (uncorrectable in either
-  half), ``input sched_fifo_pop_i``, ``input sched_fifo_flush_i``,
-  ``output fifo_fe_corrected_o`` (registered pulse, once per head entry
-  whose correctable error was corrected: at its write-back, or at its pop
-  when it leaves first; not for an uncorrectable or flushed entry),
-  ``output tmr_mismatch_o``. Payload as two codewords (bits 63:0 and
-  127:64) in the slot array and, for the head entry, in a head register that
-  the corrector decodes directly (loaded from the push or from the entry
-  behind the head; a corrected head is written back into it); read and write
-  pointers, the one-hot read slot and the count in ``iv_tmr_reg``. Push
-  while full and pop while empty are ignored (and asserted against).
+  Front end: ``input fe_fifo_push_i``, ``output fifo_fe_full_o``,
+  ``output [3:0] fifo_fe_level_o``, ``output fifo_fe_corrected_o``
+  (registered pulse, once per corrected entry: when a refill brings it in
+  with either half corrected, and at each write-back of an upset in the head
+  register, or at its pop when it leaves first; not for an uncorrectable or
+  flushed entry).
+  Scheduler and checker (see the head contract): ``output
+  fifo_sched_head_valid_o`` (entries queued and no refill under way),
+  ``output cmd_t fifo_sched_head_o`` (raw), ``output
+  fifo_sched_head_dirty_o``, ``output fifo_sched_head_ecc_err_o``,
+  ``output cmd_t fifo_sched_head_fixed_o`` (corrected, from the head
+  register's corrector: for the fields of the active command, which stays
+  at its head until it retires), ``input sched_fifo_pop_i``, ``input
+  sched_fifo_flush_i``.
+  Command store: ``input [71:0] store_fifo_push_lo_i``, ``store_fifo_push_hi_i``
+  (the push encoded), ``input store_fe_busy_i``, ``output
+  fifo_store_push_o`` (the push goes into the store), ``output
+  [log2(FIFO_DEPTH)-1:0] fifo_store_wr_slot_o``, ``output
+  fifo_store_rd_req_o``, ``output fifo_store_rd_hi_o``, ``output
+  [log2(FIFO_DEPTH)-1:0] fifo_store_rd_slot_o``, ``input
+  store_fifo_rd_grant_i``, ``input store_fifo_rsp_valid_i``, ``input
+  store_fifo_rsp_hi_i``, ``input [71:0] store_fifo_rsp_codeword_i``
+  (corrected), ``input store_fifo_rsp_corrected_i``, ``input
+  store_fifo_rsp_uncorrectable_i``. ``output tmr_mismatch_o``.
+  Level, read and write pointers and refill state in ``iv_tmr_reg``. Push
+  while full, pop without a valid head and a push into the store while busy
+  are ignored (and asserted against).
+
+iv_cmd_store #(CHANNELS, FIFO_DEPTH)
+  ``input [CHANNELS-1:0] fe_fifo_push_i``, ``input cmd_t fe_fifo_cmd_i``,
+  ``output [71:0] store_fifo_push_lo_o``, ``store_fifo_push_hi_o``,
+  ``output store_fe_busy_o`` (to the front end: hold STALL while high; high
+  in the cycle after a store push), the per-channel
+  store ports of ``iv_cmd_fifo`` as ``[CHANNELS]`` vectors and arrays
+  (``store_fifo_rsp_*`` shared, with a one-hot ``store_fifo_rsp_valid_o``),
+  ``output tmr_mismatch_o``. Holds the push encoders, the push buffer, the
+  port arbitration, ``iv_store_sram_wrap`` and the refill capture flops and
+  corrector.
+
+iv_store_sram_wrap #(WORDS)
+  ``input cs_i``, ``input we_i``, ``input [log2(WORDS)-1:0] addr_i``,
+  ``input [71:0] wdata_i``, ``output [71:0] rdata_o`` (one-cycle read, held
+  until the next read). Data bits in RM_IHPSG13_1P_64x64 (WORDS <= 64) or
+  RM_IHPSG13_1P_256x64 (<= 256), check bits in flops.
 
 Head contract (FIFO to scheduler and group checker)
   ``fifo_sched_head_o`` carries the head register's raw data bits, not
@@ -112,8 +142,10 @@ Head contract (FIFO to scheduler and group checker)
   (its own pick and check, and any check that compares against its ranges);
   the FIFO corrects a correctable head register in place, so the next cycle
   decides on clean bits. ``fifo_sched_head_ecc_err_o``: uncorrectable in
-  either half (CMD_ECC). The head is always loaded corrected from the
-  command store. The scheduler takes ``input [CHANNELS-1:0]
+  either half (CMD_ECC); an uncorrectable head stays dirty. The head is
+  always loaded corrected from the command store (or straight from the
+  push). ``fifo_sched_head_fixed_o``: the corrected head, for consumers off
+  the decision path. The scheduler takes ``input [CHANNELS-1:0]
   fifo_sched_head_dirty_i``.
 
 iv_group_checker #(CHANNELS, NREG)
@@ -228,7 +260,11 @@ iv_gs_unit #(CHANNELS, NREG, SLICE)
   Write queue: ``output gs_wq_valid_o``, ``output wq_entry_t gs_wq_entry_o``
   (from flops, held until ready), ``input wq_gs_ready_i``.
   Scheduler: ``output gs_sched_abort_valid_o``, ``output [2:0]
-  gs_sched_abort_chan_o`` (one pulse per aborted command).
+  gs_sched_abort_chan_o``, ``output err_e gs_sched_abort_code_o`` (one pulse
+  per aborted command, a cycle after its marker is formed in the output
+  register and while it is offered; code UNCORRECTABLE or GS_PARITY).
+  Front end: ``output gs_fe_parity_err_o`` (one pulse per queue entry found
+  with a parity error, from a flop).
   ``output tmr_mismatch_o``.
 
 iv_lane_dp #(CHANNELS)
@@ -241,7 +277,12 @@ iv_lane_dp #(CHANNELS)
   response),
   ``output dp_wq_valid_o``, ``output wq_entry_t dp_wq_entry_o``,
   ``output dp_sched_abort_valid_o``, ``output [2:0] dp_sched_abort_chan_o``,
-  ``output tmr_mismatch_o`` (per-channel accumulators are TMR).
+  ``output err_e dp_sched_abort_code_o`` (UNCORRECTABLE for a poisoned
+  operand, ACC_ECC for an uncorrectable accumulator; with the abort valid),
+  ``output dp_fe_acc_corr_o``, ``output dp_fe_acc_uncorr_o`` (one pulse per
+  accumulator word checked on use and found corrected or uncorrectable),
+  ``output tmr_mismatch_o`` (poison bits and stage valids are TMR; the
+  per-channel accumulators carry a Hsiao (55,48) code instead).
   One entry per step: element-wise steps write; DOT steps write only at the
   last step; a poisoned step gives ``{write 0, last 1, aborted 1}`` and later
   steps of that command ``{write 0, last 0}``.
@@ -283,7 +324,10 @@ iv_frontend #(CHANNELS, NREG, SLICE, FIFO_DEPTH, SCRUB_INTERVAL)
   Global page sources: ``output fe_scrub_enable_o``, the scrubber's status
   outputs, ``input fix_fe_writeback_i``, ``input fix_fe_drop_i``,
   ``input tmr_fe_mismatch_i`` (OR of every unit's mismatch), ``input
-  init_done_i``; ECC counters come from ``pool_fe_rsp_i``.
+  init_done_i``; ECC counters come from ``pool_fe_rsp_i``;
+  ``input gs_fe_parity_err_i`` (GS_PARITY), ``input dp_fe_acc_corr_i``,
+  ``input dp_fe_acc_uncorr_i`` (DATA_ECC), counted only: the aborts they go
+  with report through the channel's ERROR IRQ, not the fault IRQ.
   ``output [CHANNELS-1:0] irq_o``, ``output irq_fault_o``.
 
 Top

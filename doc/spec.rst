@@ -217,6 +217,30 @@ retired, and a stream of later commands on another channel cannot overtake it
 race after every retire). The engine cannot deadlock: reservations are totally
 ordered by age and running commands never wait.
 
+The checks decide on the FIFO head registers' raw bits; no corrector sits on
+the decision path. A head whose syndrome is non-zero (*dirty*) is trusted in
+no decision of that cycle, and the FIFO corrects it in place by the next:
+
+=====================================  ==============================================
+dirty in the cycle                     effect
+=====================================  ==============================================
+pick of its own channel                pick cancelled, pointer kept; picked again on
+                                       clean bits (an uncorrectable head is picked
+                                       and rejected CMD_ECC)
+check against its active or reserved   check cancelled: no START, REJECT or
+command's ranges                       reservation change; checked again
+pool window query, active command      counts as a hit (the write gets ERR_O rather
+                                       than land in a running command)
+=====================================  ==============================================
+
+The other channels' tails are registered every cycle from their raw heads
+(plain flops with a parity bit, marked stale when that head was dirty), so
+the hazard compares start from flops; a stale or odd tail register cancels
+like a dirty head and is reloaded the next cycle. The candidate's decode
+register is plain flops with a parity bit; an odd one cancels its check. Each
+cancelled cycle adds one cycle to the start-decision bound (three cycles for
+a head alone).
+
 6. Errors and status
 ====================
 
@@ -438,17 +462,43 @@ datapath EX1: channel field   fields and operand selects registered in DEC    0
 select, operand select, SIMD  from the response tag the pool carries beside
 multiply                      the correction (its ``_dec`` tag)
 dot product sum into the      one carry-save sum of the four lane products    0
-encoder                       and the accumulator, one carry chain
-CMD_HI push decode into the   slot write enables from the pointer flops;      0
-FIFO payload enables          encoders feed only the data inputs
-FIFO head into the start      a head register per FIFO, decoded directly     0
-check                         (no slot select in front of the corrector),
-                              loaded from the push or from the entry behind
-                              the head; every head decoded in parallel and
-                              the pick's one-hot selecting the decode; tails
-                              decoded in the pick cycle, compares in the
-                              check cycle
+encoder                       and the accumulator, one carry chain; the
+                              accumulator is read and corrected in EX1 and
+                              registered, so no corrector is in series with
+                              the sum (see Dot accumulators)
+CMD_HI push decode into the   the push buffer and its row load on any push;   0
+FIFO payload enables          the FIFOs' choice of head register or store
+                              sets only the buffer state; encoders feed only
+                              the data inputs
+FIFO head into the start      a head register per FIFO whose raw data bits    0
+check                         feed the decision, with a dirty flag (syndrome
+                              non-zero) computed beside them; a dirty head
+                              cancels that cycle's decision and is corrected
+                              in place; the head is loaded corrected from
+                              the command store or straight from the push;
+                              every head decoded in parallel and the pick's
+                              one-hot selecting the decode; tails decoded in
+                              the pick cycle and registered per channel,
+                              compares in the check cycle
 ============================  ==============================================  ======
+
+Layout sign-off (``make pnr``) runs the stock OpenROAD flow on
+``flow/config.mk`` and ``flow/constraint.sdc`` through final routing, then
+reads the flow's final reports: every net routed, no router DRC violation,
+setup and hold slack not negative at the slow and the fast corner (WNS, TNS
+and the ten worst paths of each), cell count, area and utilisation. It then
+runs the gate-level checks on the routed netlist in Icarus with the PDK's
+cell models and the project's SRAM macro models: the reset check from
+unknown state (every non-data output known and the engine idle after reset)
+and one top-level test through Wishbone against the reference model (a dot
+product and an add on two channels, a gather, a single-bit pool upset read
+corrected). The constraints: ``clk_i`` at 13.333 ns; 30 % of the period
+(4.0 ns) on every input and output for the bus master and the interrupt
+controller; clock uncertainty 0.3 ns for setup and 0.1 ns for hold (clock
+jitter and on-chip variation); ``rst_ni`` false-pathed into the reset
+synchroniser, whose output's recovery and removal are timed. The machinery
+is ready and has been run in full on the ``sram_edac`` block; it has not yet
+been run on the engine.
 
 Pool port
 ---------
@@ -501,23 +551,116 @@ Correctable words go to the fix queue like any read; uncorrectable ones are
 counted and logged (address, syndrome) for the global page and raise the fault
 IRQ. Enabled out of reset by SCRUB_CTRL.ENABLE.
 
+Command store
+-------------
+
+Each channel's FIFO keeps its head entry in a head register (two Hsiao
+codewords, 144 flops) and the entries behind it in one command store that
+all channels share (``iv_cmd_store``): one single-port SRAM of CHANNELS x
+FIFO_DEPTH x 2 rows behind ``iv_store_sram_wrap``, one row per 64-bit half.
+Each entry keeps the row pair of its ring position, so the entry being
+refilled keeps its rows while a push fills the last free position.
+
+==========  =================  ===================================  ===============
+FIFO_DEPTH  rows, CHANNELS=8   data bits (64 rows or fewer: 64x64)  check-bit flops
+==========  =================  ===================================  ===============
+2           32                 RM_IHPSG13_1P_64x64                  256
+4           64 (defaults)      RM_IHPSG13_1P_64x64                  512
+8           128                RM_IHPSG13_1P_256x64                 1,024
+==========  =================  ===================================  ===============
+
+The wrapper ties the bit masks to ones, disables BIST, ties A_DLY to 1 and
+keeps the check bits in a flop array with a registered read (4,096 bits or
+fewer); the macro's output goes straight into the store's capture flops.
+
+::
+
+   push (CMD_HI) --> encoders --+--> head register     (empty FIFO, pop of the
+                                |                        only entry, flush)
+                                +--> push buffer --> port --> SRAM + check flops
+   pop --> refill request (TMR) ------------------> port     |
+                                                              v
+   head register <-- corrector <-- capture flops <-----------+
+
+* Push. A push into an empty FIFO, into one whose only entry is popped in the
+  same cycle, or in a flush cycle goes straight into the head register: it is
+  the head in the next cycle, as without the store. Any other push goes into
+  the one-entry push buffer, which writes the low half in the next cycle and
+  the high half in the one after (the buffer has the port first).
+* Busy. ``store_fe_busy_o`` is high in the cycle after a store push, while
+  the buffer still holds both halves. The front end must hold STALL while it
+  is high: a push into the store then would find no room, and the FIFO
+  ignores it (asserted against). Pushes in CMD_LO/CMD_HI pairs never meet
+  it (the CMD_LO write falls in that cycle, so a front end that stalls only
+  CMD_HI writes loses nothing); back-to-back CMD_HI writes lose one bus
+  cycle per store push.
+* Refill. A pop with entries behind the head requests the new head's two
+  rows. Port priority: push buffer, then the high half of the refill under
+  way, then new refills round-robin over channels. Each row is read in one
+  cycle, captured at the end of the next, corrected and loaded into the head
+  register in the cycle after. A pop in cycle t gives a valid head in t+5
+  with the port free (t+1 before the store). Each push-buffer write in the
+  way adds a cycle (a store push in the pop cycle: t+7), and each refill of
+  another channel ahead of it two. Store pushes stop once the store is full,
+  so without a flush a refill waits at most 2 x CHANNELS x (FIFO_DEPTH - 1)
+  cycles for pushes (a burst of that many pushes behind queued commands).
+* Flush. The read pointer moves to the write pointer and the refill state
+  goes idle; a refill response still in flight (at most two cycles) is
+  ignored, and a push in the flush cycle becomes the head.
+* Errors. The refill corrector reports a corrected entry once (FIFO_CORR,
+  one count if either half or both were corrected) and loads an
+  uncorrectable half as stored, so the head register raises
+  ``fifo_sched_head_ecc_err_o``.
+
+Level, read and write pointers, the refill state, the push buffer's state
+and row, the round-robin pointer and the read tags are TMR registers; the
+payload (head registers, push buffer, store, capture flops) is SECDED only.
+
+Latency. A command pushed into an empty FIFO reaches its head exactly as
+before, so the targets of section 9 are unchanged for a command alone. A
+command queued behind another starts up to four cycles later after the
+earlier one retires (the refill); the slice-wait target counts waits between
+slices of one command, which the refill does not touch.
+
 Scheduler and slices
 --------------------
 
-Per channel the scheduler keeps, in TMR registers: state, decoded command
-(``cmd_info_t``), ranges, next step, registers written, whether every step was
-issued, whether the channel is in the sequencer, error code, tag and count,
-sticky flags. Round-robin pointers are TMR registers too.
+Per channel the scheduler keeps, in TMR registers: state, next step, registers
+written, whether every step was issued, whether the channel is in the
+sequencer, error code, tag and count, sticky flags, the saved abort code and
+the step count. Round-robin pointers, reservations and the candidate are TMR
+registers too. A command stays at its FIFO head from push to retire, in a
+SECDED-protected head register, so no other copy of its fields is kept:
+
+==========================  ===========================  ==================================
+field                       read from                    why
+==========================  ===========================  ==================================
+datapath and slice fields   corrected head               a corrected upset cannot reach
+(``cmd_info_t``)                                         the data path
+step count ``nsteps``       TMR copy, loaded at START    the gather/scatter unit compares
+                                                         it after its channel select; the
+                                                         corrector and the step adder in
+                                                         front would not fit the cycle
+operand ranges (hazards,    raw head fields and the      from flops for the check cycle;
+pool window query)          checker's per-channel tail   dirty, stale or odd cancels
+                            registers
+tag at START and REJECT     corrected head               not on the decision path
+==========================  ===========================  ==================================
+
+An uncorrectable error that arises in a running command's head register (two
+upsets in one head before the FIFO corrects the first) is outside the fault
+model: it cancels every check against that command until it retires, but its
+fields are not trusted.
 
 * Start arbitration: one candidate a cycle, round-robin over channels in
   state WAITING whose FIFO head is valid. In the *pick* cycle the scheduler
   registers the candidate's channel and the group checker registers its
-  decode of the picked head (operation class, ILLEGAL, the three group tails
-  with their carry and overflow bits, in TMR); in the *check* cycle the
-  checker compares the registered tails with NREG, the windows and the other
-  channels' ranges and decides: START (state ACTIVE, decoded fields and
-  ranges saved; a zero count retires at once), REJECT (retire with the code,
-  halt) or WAIT. A channel under check is not picked again, and nothing can
+  decode of the picked raw head (operation class, ILLEGAL, RANGE, zero count,
+  heads and tails below NREG; plain flops with parity); in the *check* cycle
+  the checker compares the registered ranges with the windows and the other
+  channels' ranges and decides: START (state ACTIVE, step count saved; a zero
+  count retires at once), REJECT (retire with the code, halt) or WAIT, unless
+  it cancels the check (see the start checks). A channel under check is not picked again, and nothing can
   pop or flush a picked channel's FIFO before its check, so the registered
   decode is never stale.
 * Slices: round-robin over ACTIVE channels that are not in the sequencer and
@@ -674,22 +817,70 @@ entries). A poisoned index never steers a request: its elements get no reads.
 reads ceil(n/4), source reads after the coalescing above (scatter: R =
 ceil(n/L)), destination reads (gather: the tail; scatter: merge reads not
 forwarded), writes (one per write unit). Alone on the engine with the
-scrubber running, a gather or scatter takes at most S + ceil(S /
-SCRUB_INTERVAL) + 24 cycles from the CMD_HI acknowledge to DONE: the port
-idles at most 24 cycles in the whole command (start, the first index
-response, the last write's pipeline, status). The scrub term counts one slot
-per SCRUB_INTERVAL slots of the command, while the scrubber takes one per
-SCRUB_INTERVAL cycles of its whole length; the difference, about S /
-SCRUB_INTERVAL^2, comes out of the 24 cycles. At the defaults it is at most
-one or two slots; at SCRUB_INTERVAL = 16 it reaches about 20 for the longest
-commands (int8 scatter with random indices, S near 4,800), and that case
-misses the bound by a few cycles (a known issue).
+scrubber running, a gather or scatter takes at most
+S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24 cycles from the CMD_HI
+acknowledge to DONE: the port idles at most 24 cycles in the whole command
+(start, the first index response, the last write's pipeline, status), and
+the scrubber takes one slot per SCRUB_INTERVAL cycles of the command's whole
+duration T = S + k + 24, so its k slots satisfy k <= ceil(T /
+SCRUB_INTERVAL), which the term above bounds.
 
-All control state of the unit (context, walk position, index buffer, budget,
-request register, run and window tags, credits, descriptor and response
-queue pointers, stage valids, poison bits) is in TMR registers; the data
-words (source, merge buffer, forwarding data) are SECDED-checked when they
-leave the pool and plain flops after that.
+The unit's sequencing state (context, slice control, budget, walk position,
+request register, forwarding tags, queue pointers and counts, the fields
+that pace the assembly, stage valids, poison and aborted bits) is in TMR
+registers. Queue payloads (decoded index entries, source words, responses,
+descriptors, forwarding words) are plain flops with one parity bit per
+entry, checked where the entry is read. A parity error aborts the command
+as an uncorrectable read does: the write unit that holds the entry (for an
+index or source entry, the unit the poisoned word would cut; for a
+response, descriptor or forwarding word, the unit that takes it) becomes the
+marker, earlier units are written, the code is GS_PARITY, and each entry
+found is counted in GS_PARITY. The merge buffer and the gather assembly
+words are plain flops without a code.
+
+Dot accumulators
+----------------
+
+Each channel's 48-bit partial sum is data held across steps and slices, so it
+sits in plain flops with a Hsiao (55,48) code of its own: 7 check bits, data
+columns the 35 weight-3 values of 7 bits ascending, then the first 13 weight-5
+values (all odd, so an even non-zero syndrome is a double error). A shorter
+code than the pool's (72,64) saves a check bit per channel.
+
+::
+
+   DEC             EX1                          EX2                ENC
+   one-hot read    select channel's word,       sum terms, bias    store the sum
+   select of the   syndrome, correct one bit;   and the corrected  (result_enc_q)
+   dot step's      or forward the EX2 sum or    running sum        with fresh
+   channel (zero   the ENC copy                                    check bits
+   at a first
+   step)
+
+- The running sum is read and corrected in EX1 and registered into EX2, so
+  the EX2 carry-save sum starts from flops and no corrector stands in series
+  with it. No cycle is added: the step's entry still leaves ENC two cycles
+  after its last response.
+- The sum is written back from the ENC flops with check bits computed there.
+  The two steps ahead of EX1 may not have reached the store: their sums are
+  forwarded (the EX2 sum, the newest, else the ENC copy), unchecked because
+  they are fresh. Only a stored word is checked.
+- A correctable word is used corrected and the corrected sum is what goes
+  back; ``dp_fe_acc_corr_o`` pulses once (DATA_ECC [31:0]).
+- An uncorrectable word makes its step the abort marker ``{write 0, last 1,
+  aborted 1}``: the command's one write never happens, the abort carries
+  ACC_ECC and ``dp_fe_acc_uncorr_o`` pulses once (DATA_ECC [63:32]); later
+  steps of the command are dead, as after a poisoned operand. A poisoned
+  operand in the same step names the abort UNCORRECTABLE (the pool counts
+  that read); the word is still counted.
+- Steps of a command already aborted read the word but count nothing: the
+  same word would count at every remaining step.
+- A word is checked on every use, that is at every step of its dot product,
+  so it rests unchecked at most from one step of the channel to its next (one
+  wait between slices at the longest). No periodic pass is added.
+
+``iv_lane_dp`` synthesized alone (Yosys ``synth``, CHANNELS = 8): 1,225 flops,
+was 1,886 with the accumulators in TMR.
 
 TMR
 ---
@@ -698,9 +889,10 @@ TMR
 and reloads every copy each cycle (next value when enabled, voted value
 otherwise), so one upset is gone a cycle later. Its mismatch output is high in
 any cycle the copies disagree; the front end counts such cycles. Used for the
-scheduler's state, FIFO pointers and counts, windows and lock bits, the
+scheduler's sequencing state (not for command fields, which the FIFO head
+holds), FIFO pointers and counts, windows and lock bits, the
 sequencer's and the gather/scatter unit's control state, the write queue's
-entry control, the datapath's valids, poison bits and dot accumulators, and
+entry control, the datapath's valids and poison bits, and
 the front end's window and page state.
 
 Upsets
@@ -720,11 +912,19 @@ pool word, two bits            uncorrectable: a command operand aborts the comma
                                (UNCORRECTABLE), a scrub read is logged in SCRUB_ERR and raises
                                the fault IRQ, a pool window read gets ERR_O. Never written
                                back; the next write of the word (command or bus) replaces it.
-FIFO entry, one bit per half   corrected when the entry reaches the head, written back into
-                               the FIFO's head register, executed as pushed; FIFO_CORR counts the
-                               entry once.
-FIFO entry half, two bits      CMD_ECC: the command is rejected, nothing is written, the
-                               channel halts; RESUME or FLUSH continue.
+FIFO entry, one bit per half   in the command store: corrected on its refill into the head
+                               register, which is loaded clean; in the head register: the head
+                               is dirty for one cycle (no start decision) and corrected in
+                               place. Executed as pushed; FIFO_CORR counts the entry once per
+                               correction (one for both halves of a refill).
+FIFO entry half, two bits      in the store or the head register: the refill loads the word as
+                               stored, head_ecc_err and dirty stay set; CMD_ECC: the command is
+                               rejected, nothing is written, the channel halts; RESUME or FLUSH
+                               continue.
+dot accumulator, one bit       corrected where the next step reads it, the corrected sum
+                               stored back; DATA_ECC [31:0] counts it; the result is exact.
+dot accumulator, two bits      ACC_ECC: the command aborts at that step before its one write,
+                               the channel halts; DATA_ECC [63:32] counts it.
 TMR register, one copy         outvoted at once, every copy reloaded from the vote (or the next
                                value) at the next edge; one TMR_MISMATCH count and the fault
                                IRQ's TMR bit; no other effect.

@@ -79,6 +79,10 @@ module iron_vector
   logic         [   CHANNELS-1:0] sched_fifo_flush;
   logic         [   CHANNELS-1:0] fifo_tmr_mismatch;
   logic         [   CHANNELS-1:0] fifo_fe_corrected;
+  logic         [   CHANNELS-1:0] fifo_sched_head_dirty;
+  cmd_t                           fifo_sched_head_fixed   [CHANNELS];
+  logic                           store_fe_busy;
+  logic                           store_tmr_mismatch;
 
   // Scheduler <-> group checker
   logic                           sched_chk_pick_valid;
@@ -91,8 +95,10 @@ module iron_vector
   cmd_ranges_t                    sched_chk_ranges        [CHANNELS];
   chk_verdict_e                   chk_sched_verdict;
   err_e                           chk_sched_err;
-  cmd_info_t                      chk_sched_info;
-  cmd_ranges_t                    chk_sched_ranges;
+  logic                           chk_sched_cancel;
+  logic                           chk_sched_zero;
+  err_e                           dp_sched_abort_code;
+  err_e                           gs_sched_abort_code;
 
   // Front end <-> group checker (windows, locks, pool window lock query)
   logic                           fe_chk_win_we;
@@ -120,6 +126,10 @@ module iron_vector
   cmd_info_t                      sched_dp_info           [CHANNELS];
   logic                           dp_sched_abort_valid;
   logic         [      ChanW-1:0] dp_sched_abort_chan;
+  // Protected data store events for the global page counters.
+  logic                           dp_fe_acc_corr;
+  logic                           dp_fe_acc_uncorr;
+  logic                           gs_fe_parity_err;
   logic                           wq_sched_retire_valid;
   logic         [      ChanW-1:0] wq_sched_retire_chan;
   logic                           wq_sched_retire_aborted;
@@ -251,30 +261,90 @@ module iron_vector
       .fix_fe_drop_i           (fix_fe_drop),
       .tmr_fe_mismatch_i       (tmr_fe_mismatch),
       .init_done_i             (init_done),
+      .gs_fe_parity_err_i      (gs_fe_parity_err),
+      .dp_fe_acc_corr_i        (dp_fe_acc_corr),
+      .dp_fe_acc_uncorr_i      (dp_fe_acc_uncorr),
+      .store_fe_busy_i         (store_fe_busy),
       .irq_o                   (irq_o),
       .irq_fault_o             (irq_fault_o)
   );
 
   // ---------------------------------------------------------------------------
-  // Command FIFOs, one per channel
+  // Command FIFOs, one per channel, and the command store behind their heads
   // ---------------------------------------------------------------------------
+  localparam int unsigned StoreSlotW = $clog2(FIFO_DEPTH);
+
+  logic [     CodeW-1:0] store_fifo_push_lo;
+  logic [     CodeW-1:0] store_fifo_push_hi;
+  logic [  CHANNELS-1:0] fifo_store_push;
+  logic [StoreSlotW-1:0] fifo_store_wr_slot           [CHANNELS];
+  logic [  CHANNELS-1:0] fifo_store_rd_req;
+  logic [  CHANNELS-1:0] fifo_store_rd_hi;
+  logic [StoreSlotW-1:0] fifo_store_rd_slot           [CHANNELS];
+  logic [  CHANNELS-1:0] store_fifo_rd_grant;
+  logic [  CHANNELS-1:0] store_fifo_rsp_valid;
+  logic                  store_fifo_rsp_hi;
+  logic [     CodeW-1:0] store_fifo_rsp_codeword;
+  logic                  store_fifo_rsp_corrected;
+  logic                  store_fifo_rsp_uncorrectable;
+
+  iv_cmd_store #(
+      .CHANNELS  (CHANNELS),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_cmd_store (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_sync_n),
+      .fe_fifo_push_i                (fe_fifo_push),
+      .fe_fifo_cmd_i                 (fe_fifo_cmd),
+      .store_fifo_push_lo_o          (store_fifo_push_lo),
+      .store_fifo_push_hi_o          (store_fifo_push_hi),
+      .store_fe_busy_o               (store_fe_busy),
+      .fifo_store_push_i             (fifo_store_push),
+      .fifo_store_wr_slot_i          (fifo_store_wr_slot),
+      .fifo_store_rd_req_i           (fifo_store_rd_req),
+      .fifo_store_rd_hi_i            (fifo_store_rd_hi),
+      .fifo_store_rd_slot_i          (fifo_store_rd_slot),
+      .store_fifo_rd_grant_o         (store_fifo_rd_grant),
+      .store_fifo_rsp_valid_o        (store_fifo_rsp_valid),
+      .store_fifo_rsp_hi_o           (store_fifo_rsp_hi),
+      .store_fifo_rsp_codeword_o     (store_fifo_rsp_codeword),
+      .store_fifo_rsp_corrected_o    (store_fifo_rsp_corrected),
+      .store_fifo_rsp_uncorrectable_o(store_fifo_rsp_uncorrectable),
+      .tmr_mismatch_o                (store_tmr_mismatch)
+  );
+
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : gen_chan
     iv_cmd_fifo #(
         .FIFO_DEPTH(FIFO_DEPTH)
     ) u_fifo (
-        .clk_i                    (clk_i),
-        .rst_ni                   (rst_sync_n),
-        .fe_fifo_push_i           (fe_fifo_push[chan]),
-        .fe_fifo_cmd_i            (fe_fifo_cmd),
-        .fifo_fe_full_o           (fifo_fe_full[chan]),
-        .fifo_fe_level_o          (fifo_fe_level[chan]),
-        .fifo_sched_head_valid_o  (fifo_sched_head_valid[chan]),
-        .fifo_sched_head_o        (fifo_sched_head[chan]),
-        .fifo_sched_head_ecc_err_o(fifo_sched_head_ecc_err[chan]),
-        .sched_fifo_pop_i         (sched_fifo_pop[chan]),
-        .sched_fifo_flush_i       (sched_fifo_flush[chan]),
-        .fifo_fe_corrected_o      (fifo_fe_corrected[chan]),
-        .tmr_mismatch_o           (fifo_tmr_mismatch[chan])
+        .clk_i                         (clk_i),
+        .rst_ni                        (rst_sync_n),
+        .fe_fifo_push_i                (fe_fifo_push[chan]),
+        .fifo_fe_full_o                (fifo_fe_full[chan]),
+        .fifo_fe_level_o               (fifo_fe_level[chan]),
+        .fifo_fe_corrected_o           (fifo_fe_corrected[chan]),
+        .fifo_sched_head_valid_o       (fifo_sched_head_valid[chan]),
+        .fifo_sched_head_o             (fifo_sched_head[chan]),
+        .fifo_sched_head_dirty_o       (fifo_sched_head_dirty[chan]),
+        .fifo_sched_head_ecc_err_o     (fifo_sched_head_ecc_err[chan]),
+        .fifo_sched_head_fixed_o       (fifo_sched_head_fixed[chan]),
+        .sched_fifo_pop_i              (sched_fifo_pop[chan]),
+        .sched_fifo_flush_i            (sched_fifo_flush[chan]),
+        .store_fifo_push_lo_i          (store_fifo_push_lo),
+        .store_fifo_push_hi_i          (store_fifo_push_hi),
+        .store_fe_busy_i               (store_fe_busy),
+        .fifo_store_push_o             (fifo_store_push[chan]),
+        .fifo_store_wr_slot_o          (fifo_store_wr_slot[chan]),
+        .fifo_store_rd_req_o           (fifo_store_rd_req[chan]),
+        .fifo_store_rd_hi_o            (fifo_store_rd_hi[chan]),
+        .fifo_store_rd_slot_o          (fifo_store_rd_slot[chan]),
+        .store_fifo_rd_grant_i         (store_fifo_rd_grant[chan]),
+        .store_fifo_rsp_valid_i        (store_fifo_rsp_valid[chan]),
+        .store_fifo_rsp_hi_i           (store_fifo_rsp_hi),
+        .store_fifo_rsp_codeword_i     (store_fifo_rsp_codeword),
+        .store_fifo_rsp_corrected_i    (store_fifo_rsp_corrected),
+        .store_fifo_rsp_uncorrectable_i(store_fifo_rsp_uncorrectable),
+        .tmr_mismatch_o                (fifo_tmr_mismatch[chan])
     );
   end
 
@@ -289,8 +359,9 @@ module iron_vector
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
       .fifo_sched_head_valid_i  (fifo_sched_head_valid),
-      .fifo_sched_head_i        (fifo_sched_head),
+      .fifo_sched_head_dirty_i  (fifo_sched_head_dirty),
       .fifo_sched_head_ecc_err_i(fifo_sched_head_ecc_err),
+      .fifo_sched_head_fixed_i  (fifo_sched_head_fixed),
       .sched_fifo_pop_o         (sched_fifo_pop),
       .sched_fifo_flush_o       (sched_fifo_flush),
       .sched_chk_pick_valid_o   (sched_chk_pick_valid),
@@ -300,11 +371,10 @@ module iron_vector
       .sched_chk_ecc_err_o      (sched_chk_ecc_err),
       .sched_chk_active_o       (sched_chk_active),
       .sched_chk_reserved_o     (sched_chk_reserved),
-      .sched_chk_ranges_o       (sched_chk_ranges),
       .chk_sched_verdict_i      (chk_sched_verdict),
       .chk_sched_err_i          (chk_sched_err),
-      .chk_sched_info_i         (chk_sched_info),
-      .chk_sched_ranges_i       (chk_sched_ranges),
+      .chk_sched_cancel_i       (chk_sched_cancel),
+      .chk_sched_zero_i         (chk_sched_zero),
       .sched_seq_ctx_valid_o    (sched_seq_ctx_valid),
       .sched_seq_ctx_o          (sched_seq_ctx),
       .seq_sched_ctx_ready_i    (seq_sched_ctx_ready),
@@ -314,8 +384,10 @@ module iron_vector
       .sched_dp_info_o          (sched_dp_info),
       .dp_sched_abort_valid_i   (dp_sched_abort_valid),
       .dp_sched_abort_chan_i    (dp_sched_abort_chan),
+      .dp_sched_abort_code_i    (dp_sched_abort_code),
       .gs_sched_abort_valid_i   (gs_sched_abort_valid),
       .gs_sched_abort_chan_i    (gs_sched_abort_chan),
+      .gs_sched_abort_code_i    (gs_sched_abort_code),
       .wq_sched_retire_valid_i  (wq_sched_retire_valid),
       .wq_sched_retire_chan_i   (wq_sched_retire_chan),
       .wq_sched_retire_aborted_i(wq_sched_retire_aborted),
@@ -343,6 +415,7 @@ module iron_vector
       .clk_i                  (clk_i),
       .rst_ni                 (rst_sync_n),
       .fifo_chk_head_i        (fifo_sched_head),
+      .fifo_chk_head_dirty_i  (fifo_sched_head_dirty),
       .sched_chk_pick_valid_i (sched_chk_pick_valid),
       .sched_chk_pick_onehot_i(sched_chk_pick_onehot),
       .sched_chk_valid_i      (sched_chk_valid),
@@ -350,11 +423,11 @@ module iron_vector
       .sched_chk_ecc_err_i    (sched_chk_ecc_err),
       .sched_chk_active_i     (sched_chk_active),
       .sched_chk_reserved_i   (sched_chk_reserved),
-      .sched_chk_ranges_i     (sched_chk_ranges),
       .chk_sched_verdict_o    (chk_sched_verdict),
       .chk_sched_err_o        (chk_sched_err),
-      .chk_sched_info_o       (chk_sched_info),
-      .chk_sched_ranges_o     (chk_sched_ranges),
+      .chk_sched_cancel_o     (chk_sched_cancel),
+      .chk_sched_zero_o       (chk_sched_zero),
+      .chk_obs_ranges_o       (sched_chk_ranges),
       .fe_chk_win_we_i        (fe_chk_win_we),
       .fe_chk_win_chan_i      (fe_chk_win_chan),
       .fe_chk_win_sel_i       (fe_chk_win_sel),
@@ -425,6 +498,9 @@ module iron_vector
       .dp_wq_entry_o         (dp_wq_entry),
       .dp_sched_abort_valid_o(dp_sched_abort_valid),
       .dp_sched_abort_chan_o (dp_sched_abort_chan),
+      .dp_sched_abort_code_o (dp_sched_abort_code),
+      .dp_fe_acc_corr_o      (dp_fe_acc_corr),
+      .dp_fe_acc_uncorr_o    (dp_fe_acc_uncorr),
       .tmr_mismatch_o        (dp_tmr_mismatch)
   );
 
@@ -551,11 +627,13 @@ module iron_vector
       .wq_gs_ready_i         (wq_gs_ready),
       .gs_sched_abort_valid_o(gs_sched_abort_valid),
       .gs_sched_abort_chan_o (gs_sched_abort_chan),
+      .gs_sched_abort_code_o (gs_sched_abort_code),
+      .gs_fe_parity_err_o    (gs_fe_parity_err),
       .tmr_mismatch_o        (gs_tmr_mismatch)
   );
 
   // Any voter disagreement anywhere is one event for the global counter.
-  assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | sched_tmr_mismatch | chk_tmr_mismatch |
+  assign tmr_fe_mismatch = (|fifo_tmr_mismatch) | store_tmr_mismatch | sched_tmr_mismatch | chk_tmr_mismatch |
       dp_tmr_mismatch | seq_tmr_mismatch | wq_tmr_mismatch | gs_tmr_mismatch;
 
 endmodule
