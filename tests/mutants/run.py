@@ -1,0 +1,116 @@
+"""Run the mutation table: plant each row's one-line fault in a copy of the
+tree, run the row's test there, and classify the outcome. A kill is an
+assertion, a model mismatch or the testbench's cycle watchdog (a failed cocotb
+test); a build error, a crash or a wall-clock time-out is no kill.
+Usage: run.py [--jobs N] [--only ID ...] [--update]"""
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "file", "line", "control", "old", "new", "test", "result", "waiver"]
+TIME_LIMIT = 1200
+
+
+def read_table():
+    rows = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t", quoting=csv.QUOTE_NONE))
+
+
+def write_table(rows):
+    header = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
+    with TABLE.open("w") as out:
+        out.write("\n".join(header) + "\n")
+        out.write("\t".join(FIELDS) + "\n")
+        for row in rows:
+            out.write("\t".join(row[field] for field in FIELDS) + "\n")
+
+
+def plant(row):
+    """Copy the tracked rtl/ and tests/ files and apply the fault to the copy."""
+    copy = WORK / f"m{row['id']}"
+    shutil.rmtree(copy, ignore_errors=True)
+    tracked = subprocess.run(["git", "ls-files", "rtl", "tests"], cwd=ROOT, check=True,
+                             capture_output=True, text=True).stdout.split()
+    for name in tracked:
+        target = copy / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, target)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return None, f"old text no longer at {row['file']}:{row['line']}"
+    if row["old"] not in lines[index]:
+        return None, "old text not found"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return copy, ""
+
+
+def run_row(row):
+    copy, problem = plant(row)
+    if copy is None:
+        return "error: " + problem
+    env = dict(os.environ, IV_BUILD_ROOT=str(copy / "build"), TMPDIR="/tmp")
+    try:
+        run = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                              row["test"]], cwd=copy, env=env, capture_output=True, text=True,
+                             timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "no kill: wall-clock time-out"
+    output = run.stdout + run.stderr
+    (copy / "pytest.log").write_text(output)
+    if run.returncode == 0:
+        return "survived"
+    if "cocotb tests failed" not in output:
+        return "no kill: build error or crash"
+    if "Assertion failed" in output or "%Error" in output and "assert" in output.lower():
+        return "killed: assertion"
+    return "killed: test failure (model mismatch or watchdog)"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--only", nargs="*")
+    parser.add_argument("--update", action="store_true", help="write the results into the table")
+    args = parser.parse_args()
+    rows = read_table()
+    chosen = [row for row in rows if not args.only or row["id"] in args.only]
+    if not chosen:
+        print("mutants: empty table")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_row, chosen))
+    failures = 0
+    waived = 0
+    for row, result in zip(chosen, results):
+        row["result"] = result
+        ok = result.startswith("killed")
+        if not ok and row["waiver"] not in ("", "-"):
+            waived += 1
+            ok = result == "survived"
+        failures += 0 if ok else 1
+        print(f"m{row['id']:>2} {row['file']}:{row['line']:<5} {result}"
+              + (f" (waived: {row['waiver']})" if row["waiver"] not in ("", "-") else ""))
+    if args.update:
+        write_table(rows)
+    killed = sum(result.startswith("killed") for result in results)
+    print(f"mutants: {killed} killed, {waived} waived, {failures} not killed, of {len(chosen)}")
+    if waived > 2:
+        print("mutants: more than two waivers")
+        return 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
