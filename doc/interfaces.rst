@@ -138,8 +138,10 @@ Head contract (FIFO to scheduler and group checker)
   corrected ones, so that no corrector sits on the start decision path.
   ``output fifo_sched_head_dirty_o``: the head register's syndrome is
   non-zero in either half (combinational from the head register). A dirty
-  head cancels every start decision of that cycle that could depend on it
-  (its own pick and check, and any check that compares against its ranges);
+  head cancels every start decision of that cycle that could depend on it:
+  its own pick (a correctable dirty head is not picked, so a candidate's
+  registered decode is always from clean bits) and any check that compares
+  against its ranges;
   the FIFO corrects a correctable head register in place, so the next cycle
   decides on clean bits. ``fifo_sched_head_ecc_err_o``: uncorrectable in
   either half (CMD_ECC); an uncorrectable head stays dirty. The head is
@@ -149,24 +151,30 @@ Head contract (FIFO to scheduler and group checker)
   fifo_sched_head_dirty_i``.
 
 iv_group_checker #(CHANNELS, NREG)
-  Pick: ``input cmd_t fifo_chk_head_i [CHANNELS]`` (the corrected FIFO
-  heads, the nets the scheduler gets), ``input sched_chk_pick_valid_i``,
-  ``input [CHANNELS-1:0] sched_chk_pick_onehot_i`` (the scheduler's start
-  pick, one-hot, zero without a pick: the head it registers as next cycle's
-  candidate; the checker decodes every head in this cycle, selects the
-  picked decode by the one-hot and registers it beside the candidate).
+  Pick: ``input cmd_t fifo_chk_head_i [CHANNELS]`` (the RAW FIFO heads, the
+  nets the scheduler gets), ``input [CHANNELS-1:0] fifo_chk_head_dirty_i``,
+  ``input sched_chk_pick_valid_i``, ``input [CHANNELS-1:0]
+  sched_chk_pick_onehot_i`` (the scheduler's start pick, one-hot, zero
+  without a pick; the scheduler never picks a correctable dirty head, so the
+  decode the checker registers beside the candidate comes from clean bits).
+  Every cycle the checker also registers every head's tails (plain flops with
+  a parity bit and a fresh flag, not fresh when that head was dirty).
   Candidate: ``input sched_chk_valid_i``, ``input [2:0] sched_chk_chan_i``,
   ``input sched_chk_ecc_err_i``.
   Active commands: ``input [CHANNELS-1:0] sched_chk_active_i``,
   ``input [CHANNELS-1:0] sched_chk_reserved_i`` (channels holding a
-  reservation older than the candidate's), ``input cmd_ranges_t
-  sched_chk_ranges_i [CHANNELS]`` (the running command's ranges, or the
-  reserved ranges of a waiting channel). Hazards are checked against
-  ``active | reserved``; the pool window query against ``active`` only.
+  reservation older than the candidate's); their ranges come from their
+  own heads (raw head fields and the registered tails). Hazards are checked
+  against ``active | reserved``; the pool window query against ``active``
+  only.
   Verdict (combinational, same cycle): ``output chk_verdict_e
-  chk_sched_verdict_o``, ``output err_e chk_sched_err_o``,
-  ``output cmd_info_t chk_sched_info_o``, ``output cmd_ranges_t
-  chk_sched_ranges_o``.
+  chk_sched_verdict_o``, ``output err_e chk_sched_err_o``, ``output
+  chk_sched_cancel_o`` (the verdict must not be applied: a compared
+  channel's head is dirty, its tails are not fresh or fail parity, or the
+  candidate register fails parity), ``output chk_sched_zero_o`` (zero count:
+  the command completes at once). ``output cmd_ranges_t chk_obs_ranges_o
+  [CHANNELS]`` (every head's ranges as the compares see them, for the
+  top-level checker).
   Windows (TMR registers): ``input fe_chk_win_we_i``, ``input [2:0]
   fe_chk_win_chan_i``, ``input fe_chk_win_sel_i`` (0 read, 1 write window),
   ``input [12:0] fe_chk_win_base_i``, ``input [12:0] fe_chk_win_limit_i``,
@@ -177,7 +185,8 @@ iv_group_checker #(CHANNELS, NREG)
   refuses locked writes with ERR_O.
   Pool window lock: ``input [12:0] fe_chk_query_addr_i``, ``output
   chk_fe_query_hit_o`` (the register lies in a used range of any active
-  command). ``output tmr_mismatch_o``.
+  command, or an active command's ranges are not known good this cycle).
+  ``output tmr_mismatch_o``.
 
 iv_scheduler #(CHANNELS, NREG, SLICE)
   FIFOs: ``input [CHANNELS-1:0] fifo_sched_head_valid_i``, ``input cmd_t

@@ -503,8 +503,10 @@ module iv_group_checker_checker
   c_cancel :
   cover property (@(posedge clk_i) disable iff (reset_active) chk_sched_cancel_o);
 
+  // A cancelled check decides nothing, so its registered decode may hold an
+  // upset bit: the decode checks apply to the checks that count.
   a_start_ranges :
-  assert property (@(posedge clk_i) disable iff (reset_active) verdict_start |-> start_ranges_match);
+  assert property (@(posedge clk_i) disable iff (reset_active) verdict_start && !chk_sched_cancel_o |-> start_ranges_match);
 
   a_windows :
   assert property (@(posedge clk_i) disable iff (reset_active) &windows_match);
@@ -520,11 +522,11 @@ module iv_group_checker_checker
   // which later candidates are checked against.
   a_wait_ranges :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      sched_chk_valid_i && verdict_wait |-> start_ranges_match);
+      sched_chk_valid_i && verdict_wait && !chk_sched_cancel_o |-> start_ranges_match);
 
   a_zero_flag :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      sched_chk_valid_i |-> start_info_match);
+      sched_chk_valid_i && !chk_sched_cancel_o |-> start_info_match);
 
   // The decode is loaded in the pick cycle only: without a pick the decoded
   // fields hold, whatever the pick lines carry.
@@ -631,6 +633,20 @@ module iv_group_checker_checker
 
   c_lock_set :
   cover property (@(posedge clk_i) disable iff (reset_active) chk_fe_lock_o != '0);
+
+
+  // ---------------------------------------------------------------------------
+  // Twins of the formal properties (group_checker)
+  // ---------------------------------------------------------------------------
+  // a_start_no_hazard twins p_start_sources_clear, p_start_dest_clear and
+  // p_no_overtake_reserved; a_start_ranges and a_wait_ranges twin
+  // p_decode_matches_spec; a_verdict_as_reference and a_error_as_reference
+  // twin p_illegal_rejected and p_range_rejected. p_started_never_stalled is
+  // twinned by a_no_conflict in the scheduler's checker, which sees the
+  // active set.
+  // ---------------------------------------------------------------------------
+  // End of the twins of the formal properties
+  // ---------------------------------------------------------------------------
 
 endmodule
 

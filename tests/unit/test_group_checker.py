@@ -1,7 +1,9 @@
-"""Unit test of iv_group_checker: start verdicts against the reference model
-over random and edge candidates, windows, locks, older reservations and the
-pool-window query. Configurations with the same parameters differ in the
-seeds of the random tests (stimulus_seed)."""
+"""Unit test of iv_group_checker: start verdicts against the bench's reference
+of the start checks over random and edge candidates, windows, locks, active
+commands and older reservations presented as FIFO heads, the pool-window
+query, and checks cancelled by dirty heads, stale or odd tail registers and
+an odd candidate register. Configurations with the same parameters differ in
+the seeds of the random tests (stimulus_seed)."""
 import os
 import sys
 from pathlib import Path
@@ -53,4 +55,4 @@ def test_group_checker(channels, nreg, seed, stimulus_seed):
         seed=seed,
         plusargs=[f"+stimulus_seed={stimulus_seed}"],
     )
-    assert cocotb_tests_run(name) == 6
+    assert cocotb_tests_run(name) == 7
