@@ -320,11 +320,19 @@ read: acceptance to ACK                        5 + wait states      3 + SETUP + 
                                                                     (4 at the minimum)
 back-to-back reads in one bank                 one per              one per T_RD
                                                2 + wait states      = 2 + wait states
+                                                                    (WBUF_DEPTH >= 2;
+                                                                    see below)
 posted write: acceptance to ACK (room in the   1                    1
 queue, no earlier response pending)
 partial write: acceptance to ACK               2 x (read time) + 2  T_RD + 1 + TA_RW + T_WR + 1
                                                                     (6 at the minimum)
 =============================================  ===================  ===========================
+
+Back-to-back reads need a second queue entry: the next read is accepted
+while the previous one is at the pins. With WBUF_DEPTH = 1 the next read is
+accepted only when the previous one is answered, so reads run one per up to
+T_RD + 2 cycles and miss the figure (a known issue, measured by ``make
+test``).
 
 The partial-write figure holds whenever ``2 HOLD + WRWIDTH + TA_RW <= 5 +
 RDWAIT``, which covers the minimum setting and the settings the tests sweep;
