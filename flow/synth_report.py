@@ -1,15 +1,18 @@
 """Read the report that flow/synth_timing.tcl writes in `make synth` and print
-the slow-corner setup slack (worst and total negative), the 20 worst
-register-to-register endpoints, port paths, cell and flop counts per unit,
-and the TMR copy check. Exits non-zero on a missing section, an unparsed
-line, lost TMR copies, or a missed slack target.
+what the timing repair changed, the slow-corner setup slack (worst and total
+negative), the 20 worst register-to-register endpoints, port paths, cell and
+flop counts per unit, and the TMR copy check. Exits non-zero on a missing
+section, an unparsed line, lost TMR copies, a missed slack target, or more
+cells or flops than the specification's area targets.
 """
 import re
 import sys
 from collections import Counter, defaultdict
 
 SLACK_TARGET_NS = 2.7  # 20% of the 13.333 ns period, left for wires
-SECTIONS = ("cells", "below_target", "reg2reg", "ports", "end")
+CELL_TARGET = 90000  # after the fanout and timing repair
+FLOP_TARGET = 17000
+SECTIONS = ("repair", "cells", "below_target", "reg2reg", "ports", "end")
 ROW = re.compile(r"^(\S+) \(\S+\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)( \(VIOLATED\)| \(MET\))?$")
 NOISE = re.compile(r"^(max_delay/setup group \S+|Endpoint\s+Delay\s+Delay\s+Slack|Required\s+Actual|-+|No paths found\.|)$")
 
@@ -18,7 +21,7 @@ def read_sections(path):
     found = {"flops": []}
     name = None
     for line in open(path).read().splitlines():
-        if line.startswith("flop ") and name is None:
+        if line.startswith("flop ") and name in (None, "repair"):
             found["flops"].append(line[5:])
         elif line.startswith("== "):
             name = line[3:].split()[0]
@@ -47,6 +50,9 @@ def endpoints(lines):
 
 def main(path):
     found = read_sections(path)
+    repair = found["repair"][0].split()
+    if len(repair) != 6 or not (repair[3].isdigit() and repair[5].isdigit()):
+        sys.exit(f"synth report: unparsed line: {found['repair'][0]!r}")
     head = found["cells"][0].split()
     cells, flops = int(head[2]), int(head[4])
     names = found["flops"]
@@ -62,7 +68,8 @@ def main(path):
     tns = sum(slack for _, slack in violations)
     print(f"slow corner, clk_i paths: worst setup slack {worst:.3f} ns, "
           f"total negative slack {tns:.3f} ns over {len(violations)} endpoints")
-    print(f"cells {cells}, flops {flops}")
+    print(f"timing repair: {repair[3]} instances added (buffers), {repair[5]} resized")
+    print(f"cells {cells} (target {CELL_TARGET}), flops {flops} (target {FLOP_TARGET})")
     below_units = Counter(re.split(r"[.]", name.replace("\\", ""), maxsplit=1)[0]
                           for name, _ in below)
     print(f"endpoints under the {SLACK_TARGET_NS} ns target: {len(below)}, by unit: " +
@@ -94,6 +101,12 @@ def main(path):
     worst_reg = min(slack for _, slack in reg2reg)
     if worst_reg < SLACK_TARGET_NS:
         print(f"MISSED: register-to-register slack {worst_reg:.3f} ns < {SLACK_TARGET_NS} ns")
+        status = 1
+    if cells > CELL_TARGET:
+        print(f"MISSED: {cells} cells > {CELL_TARGET}")
+        status = 1
+    if flops > FLOP_TARGET:
+        print(f"MISSED: {flops} flops > {FLOP_TARGET}")
         status = 1
     if min(slack for _, slack in ports) < 0:
         print("MISSED: a port path has negative slack")

@@ -50,3 +50,4 @@ rtl/sva/iv_lane_dp_checker.sv
 rtl/sva/iv_write_queue_checker.sv
 rtl/sva/iv_frontend_checker.sv
 rtl/sva/iron_vector_checker.sv
+rtl/sva/iv_cover_points.sv

@@ -19,6 +19,7 @@ module iv_frontend_checker
     input logic                     wb_ack_o,
     input logic                     wb_err_o,
     input logic                     wb_stall_o,
+    input logic                     store_fe_busy_i,
     input logic      [CHANNELS-1:0] fe_fifo_push_o,
     input logic      [CHANNELS-1:0] fifo_fe_full_i,
     input logic      [CHANNELS-1:0] fe_sched_resume_o,
@@ -44,7 +45,7 @@ module iv_frontend_checker
   localparam logic [15:0] GlobalPageBase = 16'h0800;
   localparam logic [15:0] PoolWindowBase = 16'h1000;
   localparam logic [7:0] ChanLastOffset = 8'h50;  // RETIRED
-  localparam logic [10:0] GlobLastOffset = 11'h068;  // FIFO_CORR
+  localparam logic [10:0] GlobLastOffset = 11'h078;  // DATA_ECC
   localparam logic [7:0] ChanCmdHiOffset = 8'h08;
   localparam logic [7:0] ChanStatusOffset = 8'h10;
   localparam logic [7:0] ChanErrDetailOffset = 8'h18;
@@ -245,13 +246,16 @@ module iv_frontend_checker
 
   a_stall_only_while_pending :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      wb_stall_o && reset_done_q |-> win_busy_q);
+      wb_stall_o && reset_done_q |-> win_busy_q || store_fe_busy_i);
 
   a_pending_stalls :
   assert property (@(posedge clk_i) disable iff (checks_off) win_busy_q |-> wb_stall_o);
 
+  // A window access releases STALL after its response; only a command store
+  // busy cycle may hold it one cycle longer.
   a_stall_released_after_response :
-  assert property (@(posedge clk_i) disable iff (checks_off) response && wb_stall_o |=> !wb_stall_o);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      response && wb_stall_o |=> !wb_stall_o || store_fe_busy_i);
 
   // ---------------------------------------------------------------------------
   // ERR rules: every refused request gets ERR and has no side effect
@@ -503,6 +507,80 @@ module iv_frontend_checker
   assign unused_rsp_fields = ^{pool_fe_rsp_i.addr, pool_fe_rsp_i.tag, pool_fe_rsp_i.codeword,
                                pool_fe_rsp_i.corrected, pool_fe_rsp_i.syndrome,
                                pool_fe_rsp_i.stale};
+
+  // ---------------------------------------------------------------------------
+  // Twins of the formal properties (frontend)
+  // ---------------------------------------------------------------------------
+  // Existing twins: a_ack_err_exclusive p_ack_err_exclusive,
+  // a_response_outstanding and a_one_outstanding p_response_only_for_request,
+  // a_register_ok_gets_ack p_ack_register_ok, a_side_effect_on_accept
+  // p_refused_no_side_effect, a_push_not_full p_push_not_full. A refused
+  // request answers in the next cycle, as a register access does.
+  localparam int unsigned TwinGrantBound = 16;
+  localparam int unsigned TwinResponseBound = 22;
+
+  logic       twin_unmapped;
+  logic [4:0] twin_wait_q;
+  logic [4:0] twin_grant_wait_q;
+  logic       twin_grant_late_q;
+
+  assign twin_unmapped = ck_cause_align || ck_cause_chan_missing || ck_cause_chan_offset ||
+      ck_cause_glob_offset || ck_cause_pool_range;
+
+  // Cycles the outstanding request has waited; cycles the port request has
+  // waited, and whether it ever waited past the specification's bus bound
+  // (the formal proof assumes it never does).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      twin_wait_q       <= '0;
+      twin_grant_wait_q <= '0;
+      twin_grant_late_q <= 1'b0;
+    end else begin
+      if (!wb_cyc_i || accept || response || (outstanding_q == '0)) begin
+        twin_wait_q <= '0;
+      end else if (twin_wait_q != '1) begin
+        twin_wait_q <= twin_wait_q + 5'd1;
+      end
+      if (fe_arb_valid_o && !arb_fe_grant_i) begin
+        if (twin_grant_wait_q != '1) begin
+          twin_grant_wait_q <= twin_grant_wait_q + 5'd1;
+        end
+      end else begin
+        twin_grant_wait_q <= '0;
+      end
+      if (twin_grant_wait_q >= 5'(TwinGrantBound)) begin
+        twin_grant_late_q <= 1'b1;
+      end
+    end
+  end
+
+  // Twin of p_response_bounded.
+  a_twin_response_bounded :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !twin_grant_late_q && (outstanding_q != '0) |-> (twin_wait_q < 5'(TwinResponseBound)));
+
+  // Twin of p_err_partial_sel.
+  a_twin_err_partial_sel :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      accept && ck_cause_sel |=> !wb_cyc_i || wb_err_o);
+
+  // Twin of p_err_unmapped (unmapped or misaligned).
+  a_twin_err_unmapped :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      accept && twin_unmapped |=> !wb_cyc_i || wb_err_o);
+
+  // Twin of p_err_locked_window_write.
+  a_twin_err_locked_window_write :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      accept && ck_cause_locked |=> !wb_cyc_i || wb_err_o);
+
+  // Twin of p_err_push_full.
+  a_twin_err_push_full :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      accept && ck_cause_full |=> !wb_cyc_i || wb_err_o);
+  // ---------------------------------------------------------------------------
+  // End of the twins of the formal properties
+  // ---------------------------------------------------------------------------
 
 endmodule
 

@@ -6,6 +6,7 @@ Usage: run.py [--jobs N] [--only ID ...] [--update]"""
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -70,9 +71,12 @@ def run_row(row):
     (copy / "pytest.log").write_text(output)
     if run.returncode == 0:
         return "survived"
-    if "cocotb tests failed" not in output:
+    # A kill needs a simulation that ran and reported a failed cocotb test;
+    # without cocotb's summary line the build failed or the simulator crashed.
+    failed = re.search(r"\bTESTS=\d+ PASS=\d+ FAIL=([1-9]\d*)", output)
+    if not failed and "cocotb tests failed" not in output:
         return "no kill: build error or crash"
-    if "Assertion failed" in output or "%Error" in output and "assert" in output.lower():
+    if "Assertion failed" in output:
         return "killed: assertion"
     return "killed: test failure (model mismatch or watchdog)"
 
