@@ -213,6 +213,18 @@ module iv_cmd_fifo_checker
   cover property (@(posedge clk_i) disable iff (checks_off)
       fifo_sched_head_valid_o && fifo_sched_head_ecc_err_o);
 
+
+  // ---------------------------------------------------------------------------
+  // Twins of the formal properties (cmd_fifo)
+  // ---------------------------------------------------------------------------
+  // a_level_is_pushes_minus_pops twins p_level_matches; a_full_flag
+  // p_full_flag; a_no_push_when_full p_push_full_refused; a_valid_needs_entries
+  // p_head_valid_needs_level; a_fixed_head_in_order and a_raw_head_in_order
+  // p_pop_order; a_refill_only_with_entries p_inv_refill_needs_level.
+  // ---------------------------------------------------------------------------
+  // End of the twins of the formal properties
+  // ---------------------------------------------------------------------------
+
 endmodule
 
 bind iv_cmd_fifo iv_cmd_fifo_checker #(

@@ -42,6 +42,11 @@ module iv_port_arb_checker
     end
   end
 
+  // Twins of the formal properties (port_arb): a_one_grant p_one_grant,
+  // a_grant_has_request p_grant_to_requester, a_priority p_priority_order,
+  // a_init_only p_init_only_before_done, a_grant_fields p_grant_fields. The
+  // scrub slot bound p_scrub_slot_within_bound is twinned by a_grant_bound
+  // in the scrubber's checker.
   always_comb begin
     a_one_grant :
     assert final ($onehot0(arb_src_grant_o))

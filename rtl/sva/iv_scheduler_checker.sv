@@ -825,6 +825,20 @@ module iv_scheduler_checker
   c_sched_all_active :
   cover property (@(posedge clk_i) disable iff (checks_off) &sched_chk_active_o);
 
+
+  // ---------------------------------------------------------------------------
+  // Twins of the formal properties (scheduler)
+  // ---------------------------------------------------------------------------
+  // a_one_context and a_offer_eligible twin p_one_slice_per_channel,
+  // p_offer_not_in_seq and p_ctx_offer_one_channel; a_in_seq_by_handshake
+  // and a_report_in_seq twin p_in_seq_matches; a_no_conflict twins the group
+  // checker's p_started_never_stalled. The round-robin and no-hang bounds
+  // have no twin here: a two-copy upset of a round-robin pointer (a fault
+  // test) would break them outside the single-upset model.
+  // ---------------------------------------------------------------------------
+  // End of the twins of the formal properties
+  // ---------------------------------------------------------------------------
+
 endmodule
 
 bind iv_scheduler iv_scheduler_checker #(.CHANNELS(CHANNELS)) u_iv_scheduler_checker (.*);

@@ -118,6 +118,11 @@ module iv_scrubber_checker
     end
   end
 
+  // Twins of the formal properties (scrubber): a_due_timing
+  // p_request_at_due_time, a_due_output p_due_flag, a_no_scrub_before_init
+  // p_no_request_before_init, a_read_only p_read_only and p_addr_in_pool,
+  // a_address p_addr_walk; a_grant_bound twins the port arbiter's
+  // p_scrub_slot_within_bound.
   a_due_timing :
   assert property (@(posedge clk_i) disable iff (reset_active) scrub_arb_valid_o == ref_pending_q);
 

@@ -48,6 +48,33 @@ module iv_tmr_reg_checker #(
   a_mismatch_exact :
   assert property (@(posedge clk_i) disable iff (reset_active) mismatch_o == !copies_agree);
 
+  // The fault-free next value: what the register holds one cycle on from its
+  // last voted value, had no copy been upset.
+  logic             was_running_q;
+  logic [WIDTH-1:0] expected_q;
+  logic [      1:0] copies_expected;
+
+  always_ff @(posedge clk_i) begin
+    was_running_q <= !reset_active;
+    expected_q    <= en_i ? d_i : q_o;
+  end
+
+  assign copies_expected = 2'(copy_a_q == expected_q) + 2'(copy_b_q == expected_q) +
+      2'(copy_c_q == expected_q);
+
+  // Twin of the formal property p_vote_equals_reference (tmr_reg): with at
+  // most one copy upset, the vote is the fault-free value.
+  a_single_upset_voted :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      was_running_q && (copies_expected >= 2'd2) |-> (q_o == expected_q));
+
+  // Twin of p_copies_agree: every copy reloads from the vote, so an upset is
+  // gone one cycle later.
+  a_copies_agree_next :
+  assert property (@(posedge clk_i) disable iff (reset_active) !copies_agree |=> copies_agree);
+
+  // a_mismatch_exact above is the twin of p_mismatch_exact.
+
   c_mismatch :
   cover property (@(posedge clk_i) disable iff (reset_active) mismatch_o);
 

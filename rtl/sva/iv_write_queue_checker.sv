@@ -81,6 +81,12 @@ module iv_write_queue_checker
     end
   end
 
+  // Twins of the formal properties (write_queue): a_level_matches
+  // p_level_matches, a_request_in_order p_head_in_order, a_retire_in_order
+  // and a_retire_fields p_retire_in_order, a_credit_per_leave and
+  // a_no_credit_when_empty p_no_credit_when_empty and the credit bounds
+  // (a credit returns only for an entry that leaves), a_no_overflow
+  // p_credits_not_below_zero (a push never finds the queue full).
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (checks_off) ref_push |-> (wq_level < ($clog2(
       WqDepth + 1
@@ -92,6 +98,10 @@ module iv_write_queue_checker
   a_level_matches :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (RefPtrW + 1)'(wq_level) == ref_count_q);
+
+  a_no_credit_when_empty :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      wq_seq_credit_o |-> (ref_count_q != '0) && (wq_level != '0));
 
   a_grant_needs_request :
   assert property (@(posedge clk_i) disable iff (checks_off) arb_wq_grant_i |-> wq_arb_valid_o);
