@@ -18,7 +18,7 @@ level               what                                                       w
 ==================  =========================================================  ======================================
 unit                one unit, behavioural neighbours in cocotb                 ``tests/unit/test_*.py``
 top                 the whole block through Wishbone, model scoreboard         ``tests/top/test_top.py``
-fault               TMR and command FIFO upsets at the top level               ``tests/top/test_faults.py``
+fault               TMR, command FIFO and data store upsets at the top level   ``tests/top/test_faults.py``
 assertions          bound checkers on every unit and the top                   ``rtl/sva/*_checker.sv``
 static              Verilator -Wall, slang, Verible format, Yosys elaboration  ``make lint``, ``make elab``
 ==================  =========================================================  ======================================
@@ -95,9 +95,10 @@ Top-level tests
   destination word (the WRITTEN cut of the specification); the FLAG
   interrupt and CLEAR_FLAGS.
 * Targets, measured and asserted: element-wise 3R+24 and dot 2R+24 from push
-  acknowledge to DONE IRQ; the gather/scatter bound S + ceil(S /
-  SCRUB_INTERVAL) + 24 for identity, random and all-equal indices at both
-  widths; 400 cycles between slices with eight channels saturated, also with
+  acknowledge to DONE IRQ; the gather/scatter bound S + ceil((S + 24) /
+  (SCRUB_INTERVAL - 1)) + 24 for identity, random and all-equal indices at
+  both widths, every case gating (at the second parameter set the int8
+  random scatter, the most slots, over three scrub phases); 400 cycles between slices with eight channels saturated, also with
   a mix of random-index int8 scatters, gathers and adds; scrub sweep below
   40,000 cycles.
 * Second parameter set (CHANNELS = 3, NREG = 1024, SLICE = 5, FIFO_DEPTH =
@@ -116,15 +117,119 @@ Fault tests
   each flip voted away and repaired at the next edge; every register and
   status word against the model, no command hung (cycle watchdog),
   TMR_MISMATCH equal to the number of flips, the fault interrupt raised.
-* Command FIFO payload: single-bit flips in queued entries behind the head
-  corrected at the head, executed and counted in FIFO_CORR; double-bit flips
-  give CMD_ECC, nothing written, the channel halted.
+* Command FIFO payload (``fifo_payload``): on a halted channel, single-bit
+  flips in the command store rows of queued entries behind the head and in
+  the head register corrected at the head, executed as pushed and counted in
+  FIFO_CORR; double-bit flips in one half give CMD_ECC, nothing written, the
+  channel halted, RESUME or FLUSH continue.
+* Data stores (``data_stores``, ``tests/top/store_tb.py``), every outcome
+  from the model:
+
+  - command store rows of four channels with full FIFOs and running heads:
+    single-bit flips (data and check bits, both halves, one entry in both)
+    execute as pushed and count in FIFO_CORR; a double-bit flip in one half
+    gives CMD_ECC when its entry reaches the head, the channel halts, RESUME
+    runs the rest;
+  - one bit of a stored entry of each gather/scatter queue (index, source,
+    response, descriptor, forwarding word) flipped while the command runs
+    alone: GS_PARITY with the model's WRITTEN cut (the write unit that needs
+    the entry), ERROR IRQ, halt, the GS_PARITY counter, no fault IRQ; RESUME
+    runs the command whole against NumPy;
+  - a 512-element dot product preempted by seven channels: one bit (data or
+    check) of its partial accumulator flipped between slices gives the exact
+    result (NumPy) and DATA_ECC[31:0]; two bits give ACC_ECC, nothing
+    written, halt, DATA_ECC[63:32]; RESUME runs it exact.
 * Two copies of one TMR register flipped in one cycle (a window limit, a
   FIFO level, the round-robin pointers, a sequencer slice counter and the
   credit count): the vote takes the wrong value, as the specification says;
   each test asserts what follows (no deadlock, no write outside the running
   command's destination) and lists the assertions that the wrong vote is
   expected to break, with the reason; any other assertion fails the test.
+
+sram_edac
+=========
+
+``tests/sram_edac/test_sram_edac.py`` runs the companion block against
+``sram_edac_model.py`` (a transactional model written from the block's
+specification: Hsiao code, request order, posted writes, RMW, policies,
+counters, logs, interrupts, diagnostics, protection, scrub walk) and the
+asynchronous SRAM model ``sram_async_model.sv`` in the bench top
+``sram_edac_bench.sv``. The SRAM model checks every cycle, against the TIMING
+the bench programmed: no OE/WE overlap, one chip select, a chip select under
+every strobe, address and chip select stable during a strobe, SETUP cycles
+before it and HOLD after it, write data driven and stable SETUP + WRWIDTH
+cycles before the rising edge of ``we_n`` and HOLD after, ``we_n`` low for
+WRWIDTH, no drive while ``oe_n`` is low or within HOLD + TA_RW cycles after
+it rises, data driven only from a write's setup to the end of its hold
+(exactly SETUP drive cycles before each strobe), TA_BANK idle cycles between
+banks. Read data is valid only from the RDWAIT-th strobe cycle (the capture
+point) to the end of the strobe. A violation counter is read at every
+checkpoint. The bench draws the SRAM's power-up contents (Verilator gives an
+unpacked array one random value for all its words). Banks of more than 2^12 words
+fold onto 2^12 words with a tag per word; a read of a word stored under
+another address is a violation, and the tests choose addresses that do not
+alias. The bound checkers of the simulation file list are on.
+
+=========================  ==========================================================
+test                       checks
+=========================  ==========================================================
+register map               every register's reset value, every register written at
+                           random and read back, read-only, W1C, reserved bits, field
+                           ranges, unmapped, misaligned and partial-SEL ERR_O, unmapped
+                           banks on the memory port, SEL = 0 writes reach no pin
+random traffic             reads, full, partial, SEL = 0 and unmapped requests with
+                           random gaps, register traffic during bursts, configuration
+                           changes (policy, IRQ enable and clear, LOG_CLEAR, protection,
+                           diagnostic arms, TIMING) between bursts, TIMING changed
+                           during bursts, planted upsets
+single / double upsets     random single-bit upsets corrected, counted, logged and
+                           written back (WB_EN on and off); double-bit upsets under each
+                           (UNCORR_ERR, WB_EN) for reads and RMW
+counter saturation         CORR, UNCORR and WP_LOG at 0xFFFF, LOG_STATUS.3 (counters
+                           preloaded through the hierarchy)
+scrub under load           64 words every 32 cycles at the minimum timing with full bus
+                           load elsewhere: walk order, every read within W of falling
+                           due, the range within (N - 1) x interval + W + T_SCRUB,
+                           corrections written back, a range change at the wrap, passes
+scrub policies             WB_EN and UNCORR_ERR off, a range across a bank boundary,
+                           SCRUB_START above SCRUB_END, status while disabled
+write protection           both ranges, inclusive bounds, enables, every write kind, reads
+                           allowed, unmapped first, WP_LOG/WP_LAST, WPROT interrupt
+diagnostics                XOR mask and override on posted and partial writes, taken
+                           once, not by write-backs, SEL = 0 or refused writes, nor by an
+                           RMW whose read is uncorrectable; DIAG_LAST_CB; disarming
+bank switching             alternating banks at TA_BANK = 0, 1, 3, 7
+timing sweep               ten TIMING settings: random traffic under the SRAM checks, and
+                           read latency, back-to-back read spacing, posted-write and
+                           partial-write latency in cycles against the targets (partial
+                           write gated where 2 HOLD + WRWIDTH + TA_RW <= 5 + RDWAIT),
+                           recorded in ``targets.txt``
+reset in operation         reset with posted writes and reads in flight: pins inactive
+                           in reset, no stale response, no pin write afterwards, each
+                           word old or new (one may be cut), reset values, operation after
+random initial state       reads of never-written words (power-up contents) under both
+                           UNCORR_ERR settings
+write-back hazards         a correctable read followed at once by a write, partial write
+                           or read of the same or another word, HOLD = 0 (parked) and
+                           HOLD > 0; CYC dropped with responses outstanding
+interrupt timing           irq outputs change two cycles after the accepting cycle of
+                           an IRQ_ENABLE or IRQ_STATUS write
+TMR upsets                 one copy of a random bit of a random TMR register flipped
+                           every 3 to 20 cycles during traffic and scrubbing: results as
+                           without upsets, TMR_MISMATCH equal to the number of flips
+=========================  ==========================================================
+
+Every response is scoreboarded in bus order; posted writes and decode
+refusals must answer in the cycle after acceptance or after the earlier
+response, register accesses in the cycle after acceptance. Parameter sets:
+(ADDR_W, BANKS, WBUF_DEPTH) = (19, 2, 2), (10, 4, 4) and (10, 1, 1), each
+from its own random initial state. ``test_sram_edac_model.py`` tests the
+model: the column rule, correction of every single and detection of every
+double error of a few words, the policies, protection and the scrub walk.
+Not tested here: the scrubber's bound on the delay it adds to bus requests,
+a scrub read pending when SCRUB_EN is cleared, same-cycle races (an error
+logged in the cycle of a LOG_CLEAR write, a DIAG_CTRL write in the cycle of
+a use), upsets of the pin and response flops.
 
 Cover points
 ============
@@ -137,40 +242,346 @@ Every bound checker arms its assertions through the shared reset-seen guard
 ``iv_sva_arm``: only once a clock edge has seen the reset, so random state
 before the first reset fires none, whatever order a testbench uses.
 
-Named cover properties in the bound checkers; the coverage target (a later
-``make coverage``) will read them from Verilator's coverage data.
+Named cover properties in the bound checkers and in ``iv_cover_points``
+(bound into ``iron_vector``; simulation file list only) are the plan's cover
+points; ``make coverage`` reads their hit counts from Verilator's coverage
+data.
 
-========================  =====================================================
-cover point               meaning
-========================  =====================================================
-c_scrub_waits             a due scrub read waits for the port
-c_bus_waits               a pool window access waits for the port
-c_fix_stale_drop          a fix entry dropped by a newer write
-c_fix_full_drop           a correctable read dropped by a full fix queue
-c_scrub_wrap              the scrub address wraps
-c_chk_wait                the group checker answers WAIT (hazard)
-c_chk_reject_<code>       a rejection with each error code
-c_sched_abort             a command aborted by an uncorrectable operand
-c_sched_resume            a halted channel resumed
-c_sched_flush             a halted channel flushed
-c_seq_switch              a slice switch to a preloaded context
-c_seq_continue            a slice continued with no preload
-c_dp_scalar               a scalar-form step
-c_dp_same_source          a step with vs1 equal to vs2
-c_dp_tail_merge           a partial last register merged
-c_dp_poison               a poisoned step
-c_wb_err_<case>           each Wishbone ERR case
-c_gs_merge_read           a scatter run that reads its old word
-c_gs_slice_end            a gather/scatter slice ends before the command does
-c_gs_abort                a gather or scatter aborted by an uncorrectable word
-c_corrected_at_pop        a corrected FIFO head reported at its pop
-c_sched_flag_event        a sticky flag newly set (FLAG event)
-========================  =====================================================
+Coverage (``make coverage``)
+----------------------------
+
+``make coverage`` runs the ``make test`` suite once more with
+``IV_COVERAGE_DIR`` set. The runner then adds ``--coverage-line
+--coverage-user`` to every build, lets runs of one configuration (toplevel,
+sources, parameters, options) share one build, and has every run write its
+own data file (``+verilator+coverage+file+``). ``tests/coverage/report.py``
+merges the files with ``verilator_coverage --write`` and judges the result.
+It fails on a figure under 90%, an unhit or unbuilt cover point of the table
+below, a run whose data file is missing, or a failed test.
+
+How the figures are computed:
+
+* Files: the synthesizable RTL of the synthesis file list, less the excluded
+  files below. Bound checkers, ``iv_cover_points``, testbench tops and the
+  SRAM macro models are not counted.
+* Points: Verilator 5.052's own coverage points, by the type it gives them
+  (``verilator_coverage --filter-type`` names the same types). Type ``line``
+  is one point per statement block: a process body, a case item, the arm
+  of an ``else if`` chain. Type ``branch`` is one point per arm of an
+  ``if``/``else`` (an absent ``else`` is an arm too) and per arm of ``?:``
+  (``cond_then``, ``cond_else``). Case items are line points, so they count
+  in the line figure.
+* A point is one source position (file, line, column, type, kind). Its hits
+  are summed over instances, parameter sets, builds and runs; a point is
+  covered with one hit or more. Line (branch) coverage is the number of
+  covered line (branch) points over all line (branch) points.
+* Check: the report writes the points with instances folded into one data
+  file and fails unless ``verilator_coverage --annotate`` prints the same
+  totals in its summary.
+* Cover points: the data's user points (type ``user``), summed by label over
+  instances and runs. A row ending in ``*`` stands for the bins it names; the
+  report checks their number. Generate-loop copies of one cover share a
+  point in Verilator's data, so each bin is a cover of its own.
+
+Figures
+-------
+
+Not yet measured by a complete ``make coverage`` run. A run on the tree as
+committed with the command store (eight-channel top-level groups stopped at
+the front-end checker's ``a_stall_only_while_pending``, which did not yet
+allow the command store's STALL cycle; unit runs incomplete) gave line
+395/403 (98.0%) and branch 465/484 (96.1%) over the files it reached; below
+90% only ``iv_scrubber.sv`` branch (87.5%, the two uncorrectable-log arms,
+hit in the scrubber unit test that had not run) and ``iv_frontend.sv``
+branch (85.4%, pool window state arms under a dropped CYC, hit in the front
+end unit test). Unit runs alone: every unit of the synthesis list that
+they build at 100% line, branch 100% but ``iv_frontend.sv`` (47 of 48: a
+window write granted in the cycle CYC drops).
+
+Exclusions
+----------
+
+Each exclusion is a ``verilator coverage_off``/``coverage_on`` region or a
+listed file (``EXCLUDED_FILES`` in the report script) and carries its
+reason. None hides logic that a test could reach.
+
+=====================  ==============  ===============================================
+what                   kind            reason
+=====================  ==============  ===============================================
+``rtl/iv_pkg.sv``      listed file     types and constants; its one function builds
+                                       the Hsiao table at elaboration (a constant),
+                                       never at run time
+=====================  ==============  ===============================================
+
+``rtl/iv_sram_wrap.sv`` (macro instances chosen at elaboration) and
+``rtl/iv_simd_mul.sv`` (continuous assignments only) carry no line or branch
+point at all; the report requires exactly that (``NO_POINT_FILES``).
+
+Cover-point table
+-----------------
+
+Hit counts are summed over every instance and run. "Where" names the test
+group (``tests/top``) or unit test that hits the point.
+
+====================================  ==============================================  ==========================
+cover point                           meaning                                         where
+====================================  ==============================================  ==========================
+c_cmd_*                               28 bins: a command decided (started or          top directed, random,
+                                      rejected), one bin per opcode x EW x form:      bad_input_corners
+                                      c_cmd_<add|sub|mul|axpy|dot|gather|scatter>
+                                      _<int8|int16>_<vv|sf> (sf: scalar form)
+c_err_illegal                         a channel halted with ILLEGAL                   top bad_input_corners
+c_err_range                           ... with RANGE                                  top bad_input_corners
+c_err_window                          ... with WINDOW                                 top bad_input_corners
+c_err_overlap                         ... with OVERLAP                                top bad_input_corners
+c_err_uncorrectable                   ... with UNCORRECTABLE                          top bad_input_corners
+c_err_cmd_ecc                         ... with CMD_ECC                                faults fifo_payload
+c_err_gs_parity                       ... with GS_PARITY                              faults data_stores
+c_err_acc_ecc                         ... with ACC_ECC                                faults data_stores
+c_wb_err_sel                          ERR_O: SEL not all ones                         unit frontend
+c_wb_err_align                        ERR_O: misaligned address                       unit frontend
+c_wb_err_chan_missing                 ERR_O: channel page of a missing channel        unit frontend
+c_wb_err_chan_offset                  ERR_O: unmapped channel-page offset             unit frontend
+c_wb_err_glob_offset                  ERR_O: unmapped global-page offset              unit frontend
+c_wb_err_pool_range                   ERR_O: pool window address past NREG            unit frontend
+c_wb_err_chan_readonly                ERR_O: write to a read-only channel register    unit frontend
+c_wb_err_glob_readonly                ERR_O: write to a read-only global register     unit frontend
+c_wb_err_locked                       ERR_O: window write while LOCK is set           unit frontend
+c_wb_err_full                         ERR_O: push to a full FIFO (FIFO full on push)  unit frontend, top
+c_wb_err_window_write_in_range        ERR_O: pool window write into an active range   unit frontend
+c_wb_err_window_read_uncorrectable    ERR_O:     unit frontend
+                                      pool window read of an uncorrectable word
+c_dbe_vs1                             double-bit upset in a vs1 operand read          top bad_input_corners
+c_dbe_vs2                             ... in a vs2 operand read                       top bad_input_corners
+c_dbe_vd_tail                         ... in a destination (tail merge) read          top
+c_dbe_gs_source                       ... in a gather/scatter source word             top gather_scatter
+c_dbe_gs_index                        ... in a gather/scatter index word              top gather_scatter
+c_dbe_gs_merge                        ... in a scatter destination (merge) word       top gather_scatter
+c_tmr_cmd_fifo                        a TMR mismatch in a command FIFO                faults tmr_campaign
+c_tmr_scheduler                       ... in the scheduler                            faults tmr_campaign
+c_tmr_group_checker                   ... in the group checker                        faults tmr_campaign
+c_tmr_access_seq                      ... in the access sequencer                     faults tmr_campaign
+c_tmr_lane_dp                         ... in the lane datapath                        faults tmr_campaign
+c_tmr_write_queue                     ... in the write queue                          faults tmr_campaign
+c_tmr_gs_unit                         ... in the gather/scatter unit                  faults tmr_campaign
+c_mismatch                            a TMR register's vote mismatch (unit)           unit TMR
+c_preempt_waiting_reader              a command preempted mid-command (slice ends,    top bad_input_corners,
+                                      not all issued) while another channel waits     gather_scatter
+                                      on a hazard
+c_reset_eight_in_flight               reset with eight commands queued or running     top bad_input_corners
+c_gs_index_at_length                  a gather index word holding an index equal to   top gather_scatter
+                                      s (source length)
+c_gs_scatter_all_equal                a scatter retired whose index words all hold    top gather_scatter
+                                      one value
+c_gs_slice_rollover                   a gather/scatter slice ends before its          top gather_scatter
+                                      command (at the top)
+c_gs_slice_end                        the same, in the unit's checker                 unit gs, top
+c_gs_fwd_*                            7 bins: c_gs_fwd_<d>, a scatter write unit to   top gather_scatter
+                                      the word of the write unit d = 1 to 7 back on
+                                      the same channel (the forwarding window's
+                                      distance d)
+c_gs_merge_read                       a scatter run that reads its old word           top gather_scatter
+c_gs_abort                            a gather or scatter aborted by an               top gather_scatter
+                                      uncorrectable word
+c_scrub_cmd_collision                 a due scrub read and a command read want the    top
+                                      port in one cycle
+c_scrub_gs_collision                  a due scrub read and a gather/scatter read in   top gather_scatter
+                                      one cycle
+c_scrub_waits                         a due scrub read waits for the port             top
+c_scrub_wrap                          the scrub address wraps                         unit scrubber
+c_bus_waits                           a pool window access waits for the port         top
+c_fix_full_drop                       a correctable read dropped by a full fix        unit fix queue
+                                      queue (fix queue full)
+c_fix_stale_drop                      a fix entry dropped by a newer write            unit fix queue
+c_hazard_wait                         the group checker answers WAIT (hazard)         unit group checker, top
+c_reject_illegal                      a rejection with ILLEGAL                        unit group checker
+c_reject_range                        ... with RANGE                                  unit group checker
+c_reject_window                       ... with WINDOW                                 unit group checker
+c_reject_overlap                      ... with OVERLAP                                unit group checker
+c_reject_cmd_ecc                      ... with CMD_ECC                                unit group checker
+c_reject_gs_range_scalar              a gather/scatter RANGE from s                   unit group checker
+c_reject_gs_overlap                   a gather/scatter OVERLAP                        unit group checker
+c_sched_abort                         a command aborted by an uncorrectable operand   unit scheduler
+c_sched_resume                        a halted channel resumed                        unit scheduler
+c_sched_flush                         a halted channel flushed                        unit scheduler
+c_sched_flag_event                    a sticky flag newly set (FLAG event)            unit scheduler
+c_seq_switch                          a slice switch to a preloaded context           unit access sequencer
+c_seq_continue                        a slice continued with no preload               unit access sequencer
+c_dp_scalar                           a scalar-form step                              unit lane datapath
+c_dp_same_source                      a step with vs1 equal to vs2                    unit lane datapath
+c_dp_tail_merge                       a partial last register merged                  unit lane datapath
+c_dp_poison                           a poisoned step                                 unit lane datapath
+c_corrected_at_pop                    a corrected FIFO head reported at its pop       unit command FIFO
+====================================  ==============================================  ==========================
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs under ``tests/formal/<unit>/`` in
+parallel (``tests/formal/run_formal.py``, one proof per ``.sby`` file, 420 s
+each) and prints one line per property: PASS only for an unbounded proof
+(``abc pdr``, or ``smtbmc`` k-induction with basecase and induction both
+passing), FAIL for a counterexample from reset, UNKNOWN for an induction
+that does not close, a time-out or a tool error. Anything but all-PASS
+fails the target. Each wrapper (``*_formal.sv``) instantiates the unit,
+drives its inputs freely, assumes the environment below and asserts the
+properties as immediate assertions; every proof starts in reset. The
+concurrent SVA twins are in the unit's bound checker, marked with the
+property they twin, and run in ``make test``.
+
+Properties
+----------
+
+Result of the last ``make formal``: all 58 properties PASS (and the
+strengthening), 3 min wall on 8 cores with other builds running; the
+longest proof is the group checker's hazard proof (about 3 min).
+
+=============  ===========================  ==========================================  =========================  ======
+unit           property                     concurrent twin                             parameters, engine         result
+=============  ===========================  ==========================================  =========================  ======
+port_arb       p_one_grant                  a_one_grant                                 defaults, abc pdr          PASS
+port_arb       p_grant_to_requester         a_grant_has_request                         defaults, abc pdr          PASS
+port_arb       p_priority_order             a_priority                                  defaults, abc pdr          PASS
+port_arb       p_init_only_before_done      a_init_only                                 defaults, abc pdr          PASS
+port_arb       p_grant_fields               a_grant_fields                              defaults, abc pdr          PASS
+port_arb       p_scrub_slot_within_bound    a_grant_bound (scrubber)                    defaults, abc pdr          PASS
+port_arb       p_scrub_due_flag             a_due_output (scrubber)                     defaults, abc pdr          PASS
+tmr_reg        p_vote_equals_reference      a_single_upset_voted                        WIDTH 8, abc pdr           PASS
+tmr_reg        p_copies_agree               a_copies_agree_next                         WIDTH 8, abc pdr           PASS
+tmr_reg        p_mismatch_exact             a_mismatch_exact                            WIDTH 8, abc pdr           PASS
+write_queue    p_credits_not_below_zero     a_no_overflow                               WqDepth 8, k-induction     PASS
+write_queue    p_credits_not_above_depth    a_no_credit_when_empty                      WqDepth 8, k-induction     PASS
+write_queue    p_credits_account            a_credit_per_leave                          WqDepth 8, k-induction     PASS
+write_queue    p_level_matches              a_level_matches                             WqDepth 8, k-induction     PASS
+write_queue    p_no_credit_when_empty       a_no_credit_when_empty                      WqDepth 8, k-induction     PASS
+write_queue    p_head_in_order              a_request_in_order                          WqDepth 8, k-induction     PASS
+write_queue    p_retire_in_order            a_retire_in_order, a_retire_fields          WqDepth 8, k-induction     PASS
+write_queue    p_tracked_stays_queued       (none)                                      WqDepth 8, k-induction     PASS
+scrubber       p_request_at_due_time        a_due_timing                                defaults, abc pdr          PASS
+scrubber       p_no_request_before_init     a_no_scrub_before_init                      defaults, abc pdr          PASS
+scrubber       p_read_only                  a_read_only                                 defaults, abc pdr          PASS
+scrubber       p_addr_walk                  a_address                                   defaults, abc pdr          PASS
+scrubber       p_addr_in_pool               a_read_only                                 defaults, abc pdr          PASS
+scrubber       p_due_flag                   a_due_output                                defaults, abc pdr          PASS
+frontend       p_ack_err_exclusive          a_ack_err_exclusive                         defaults, abc pdr          PASS
+frontend       p_response_only_for_request  a_response_outstanding                      defaults, abc pdr          PASS
+frontend       p_response_bounded           a_twin_response_bounded                     defaults, abc pdr          PASS
+frontend       p_err_partial_sel            a_twin_err_partial_sel                      defaults, abc pdr          PASS
+frontend       p_err_unmapped               a_twin_err_unmapped                         defaults, abc pdr          PASS
+frontend       p_err_locked_window_write    a_twin_err_locked_window_write              defaults, abc pdr          PASS
+frontend       p_err_push_full              a_twin_err_push_full                        defaults, abc pdr          PASS
+frontend       p_ack_register_ok            a_register_ok_gets_ack                      defaults, abc pdr          PASS
+frontend       p_refused_no_side_effect     a_side_effect_on_accept                     defaults, abc pdr          PASS
+frontend       p_push_not_full              a_push_not_full                             defaults, abc pdr          PASS
+cmd_fifo       p_level_matches              a_level_is_pushes_minus_pops                FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_level_in_range             a_level_is_pushes_minus_pops                FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_full_flag                  a_full_flag                                 FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_pointers_match_level       (none)                                      FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_push_full_refused          a_no_push_when_full                         FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_head_valid_needs_level     a_valid_needs_entries                       FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_head_valid_within_refill   (none)                                      FIFO_DEPTH 2, abc pdr      PASS
+cmd_fifo       p_pop_order                  a_raw_head_in_order, a_fixed_head_in_order  FIFO_DEPTH 2, k-induction  PASS
+group_checker  p_start_sources_clear        a_start_no_hazard                           CHANNELS 3, k-induction    PASS
+group_checker  p_start_dest_clear           a_start_no_hazard                           CHANNELS 3, k-induction    PASS
+group_checker  p_no_overtake_reserved       a_start_no_hazard                           CHANNELS 3, k-induction    PASS
+group_checker  p_started_never_stalled      a_no_conflict (scheduler)                   CHANNELS 3, k-induction    PASS
+group_checker  p_active_ranges_held         (none)                                      CHANNELS 3, k-induction    PASS
+group_checker  p_illegal_rejected           a_error_as_reference                        CHANNELS 1, k-induction    PASS
+group_checker  p_range_rejected             a_error_as_reference                        CHANNELS 1, k-induction    PASS
+group_checker  p_decode_matches_spec        a_start_ranges, a_wait_ranges               CHANNELS 1, k-induction    PASS
+scheduler      p_ctx_offer_one_channel      a_offer_eligible                            CHANNELS 3, abc pdr        PASS
+scheduler      p_one_slice_per_channel      a_one_context                               CHANNELS 3, abc pdr        PASS
+scheduler      p_offer_not_in_seq           a_offer_eligible                            CHANNELS 3, abc pdr        PASS
+scheduler      p_in_seq_matches             a_in_seq_by_handshake                       CHANNELS 3, abc pdr        PASS
+scheduler      p_slice_round_robin          (none)                                      CHANNELS 3, abc pdr        PASS
+scheduler      p_start_round_robin          (none)                                      CHANNELS 3, abc pdr        PASS
+scheduler      p_no_hang_start_pick         (none)                                      CHANNELS 3, abc pdr        PASS
+scheduler      p_no_hang_slice_offer        (none)                                      CHANNELS 3, abc pdr        PASS
+=============  ===========================  ==========================================  =========================  ======
+
+``p_inv_*`` properties are the inductive strengthening that lets k-induction
+close; they are proved like the others (not listed). Notes:
+
+* TMR register: the proof script moves each copy flop's output onto a wrapper
+  net and drives the copy with a multiplexer, so any one copy can be forced
+  to any value in any cycle while the flop reloads as the design says.
+* Scrub slot: the bound proved is the specification's 8 cycles; the same
+  proof with the bound at 5 passes and at 4 fails, so the worst wait seen is
+  4 cycles (fix write-backs of reads already in flight).
+* Front end: the response bound is 22 cycles for a window access (range
+  check, the bus grant bound of 16, the read latency); register accesses
+  answer in the next cycle.
+* Round-robin bounds are exact: with CHANNELS - 2 the proofs fail.
+
+Parameters
+----------
+
+Defaults (CHANNELS = 8, NREG = 512, FIFO_DEPTH = 4, SCRUB_INTERVAL = 64),
+except:
+
+* group checker and scheduler at CHANNELS = 3: the heads (128 free bits a
+  channel) and the per-channel TMR state grow the proof with every channel,
+  and three channels are the least with a candidate against two others;
+  every channel is the same generate instance.
+* the group checker's decode proof at CHANNELS = 1: the decode is one
+  function per channel, selected by the pick's one-hot. The hazard proof
+  states its properties on the checker's decoded ranges; the decode proof
+  shows those ranges are the start-check table's (a reference decode written
+  here, 40-bit arithmetic), so together they cover the requirement.
+* command FIFO at FIFO_DEPTH = 2: the head register and one store slot
+  behind it; the ring logic is the same at 4 and 8.
+* TMR register at WIDTH = 8, RESET_VALUE = 0xA5 (the proof is bitwise).
+* scheduler: the sequencer model reports within 4 cycles (the bounds scale
+  with it).
+
+Assumptions
+-----------
+
+=============================  ================================================  ===================================
+assumption                     where                                             source
+=============================  ================================================  ===================================
+the proof starts in reset      every wrapper                                     reset synchroniser
+zeroize done stays set         port arbiter, scrubber, scheduler                 iv_zeroize (ZERO_DONE until reset)
+grant only for a request       scrubber, front end                               iv_port_arb (proved above)
+pool read answers in t + 3     port arbiter (fix queue input), front end         unit interfaces, iv_pool
+bus window grant within 16     front end                                         specification, pool port bounds
+STB only with CYC              front end                                         Wishbone B4
+credit taken only when free;   write queue                                       iv_access_seq, iv_lane_dp,
+push only for a taken credit                                                     iv_gs_unit
+one pick a cycle, one-hot      group checker                                     iv_scheduler (rr_pick)
+head frozen while active,      group checker                                     specification, start arbitration
+reserved, picked or checked                                                      (the FIFO head stays until pop)
+reservation on a WAIT verdict  group checker                                     iv_scheduler (resv_take)
+abort sources differ           scheduler                                         unit interfaces, iv_scheduler
+sequencer: two contexts,       scheduler                                         unit interfaces, iv_access_seq
+one report each, in order,
+within 4 cycles (fairness)
+no push while the store is     command FIFO                                      unit interfaces, iv_cmd_store
+busy; store read granted                                                         (front end holds STALL)
+within 3 cycles; ideal store
+no upset in the head register  command FIFO pop order                            fault model: upsets are the fault
+(dirty low)                                                                      tests'; see below
+=============================  ================================================  ===================================
+
+The pop-order proof assumes the head register clean rather than proving it:
+that a stored codeword decodes with syndrome zero is the Hsiao code's own
+identity, which the solvers do not close through the XOR trees in the time
+allowed. Abstractions: the pool is its response timing with the check result free;
+the command store writes a push at once and answers a read two cycles after
+its grant with the stored word, no upsets (upsets in the FIFO are the fault
+tests'); the checker's verdicts, the write queue's events and the front
+end's controls are free inputs of the scheduler. What the proofs do not
+show: no-hang is proved as bounded start picks and slice offers under the
+sequencer's fairness, not end to end through the sequencer, datapath and
+write queue (the top-level watchdog tests cover that); the scrubber's whole
+sweep period is the top-level tests' (its due times and address walk are
+proved).
 
 Not yet run
 ===========
 
-Coverage measurement, formal proofs (SymbiYosys), mutation testing and the
-physical flow with gate-level simulation are later targets; none of them is
-part of ``make test`` yet. ``make synth`` (synthesis and floorplan, slack,
+Mutation testing and the physical flow with gate-level simulation are
+later targets; none of them is part of ``make
+test`` yet. ``make coverage`` (above) is its own target, not part of ``make
+test``. ``make synth`` (synthesis and floorplan, slack,
 flops per unit, TMR copies) runs outside CI.
