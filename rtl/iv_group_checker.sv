@@ -377,6 +377,7 @@ module iv_group_checker
   endfunction
 
   cand_dec_t head_dec[CHANNELS];
+  logic [CHANNELS-1:0] head_dec_parity;
   cand_dec_t pick_dec;
   cand_reg_t cand_d;
   cand_reg_t cand_q;
@@ -389,12 +390,16 @@ module iv_group_checker
     tails_reg_t tails_d;
 
     assign head_dec[chan] = head_decode(fifo_chk_head_i[chan]);
+    // Each decode's parity in parallel with the pick, so the candidate
+    // register's parity bit is one more bit of the one-hot select, not an
+    // XOR tree behind it.
+    assign head_dec_parity[chan] = ^head_dec[chan];
 
     // Every head's tails are registered each cycle, so the hazard compares of
     // the next cycle start from flops. A dirty head's decode is marked stale;
     // the FIFO has corrected the head by the cycle after.
-    assign tails_d.fresh  = !fifo_chk_head_dirty_i[chan];
-    assign tails_d.tails  = head_dec[chan].tails;
+    assign tails_d.fresh = !fifo_chk_head_dirty_i[chan];
+    assign tails_d.tails = head_dec[chan].tails;
     assign tails_d.parity = ^{!fifo_chk_head_dirty_i[chan], head_dec[chan].tails};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,7 +443,7 @@ module iv_group_checker
   end
 
   assign cand_d.dec = pick_dec;
-  assign cand_d.parity = ^pick_dec;
+  assign cand_d.parity = |(head_dec_parity & sched_chk_pick_onehot_i);
 
   // Loaded with the scheduler's candidate register, so the two always hold
   // the same command. Plain flops: a parity error cancels the check.
