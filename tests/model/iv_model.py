@@ -17,6 +17,7 @@ OP_NAMES = {OP_ADD: "ADD", OP_SUB: "SUB", OP_MUL: "MUL", OP_AXPY: "AXPY",
 
 ERR_NONE, ERR_ILLEGAL, ERR_RANGE, ERR_WINDOW, ERR_OVERLAP = 0, 1, 2, 3, 4
 ERR_UNCORRECTABLE, ERR_CMD_ECC = 5, 6
+ERR_GS_PARITY, ERR_ACC_ECC = 7, 8
 
 CH_IDLE, CH_WAITING, CH_ACTIVE, CH_ABORTING, CH_HALTED = range(5)
 
@@ -272,16 +273,20 @@ class Outcome:
     flags: int            # FLAG_GATHER_OOR | FLAG_SCATTER_OOR
     aborted: bool         # an uncorrectable operand was read
     written: int          # destination registers (scatter: elements) written
+    err: int = ERR_NONE   # the abort's code: UNCORRECTABLE, GS_PARITY or ACC_ECC
 
 
-def run_command(cmd, pool, poisoned=frozenset()):
+def run_command(cmd, pool, poisoned=frozenset(), parity=None, acc_upset_bits=0):
     """Run an accepted command on `pool` (not modified).
 
     `poisoned` holds register addresses whose stored word is uncorrectable: a
     step that reads one aborts the command, and nothing from that step on is
     written. GATHER and SCATTER follow gs_trace(): the cut is the write unit
-    that needs the first poisoned index, source or merge word, and flags and
-    WRITTEN come from the write units before it.
+    that needs the first poisoned index, source or merge word, or the entry
+    `parity` (a GsParityHit), and flags and WRITTEN come from the write units
+    before it. `acc_upset_bits` flipped in a DOT's partial accumulator between
+    two of its slices: one is corrected on use (the result is unchanged), two
+    abort the DOT before its one write (ACC_ECC, nothing written).
     """
     fields = decode(cmd)
     ew = fields.ew
@@ -304,7 +309,7 @@ def run_command(cmd, pool, poisoned=frozenset()):
             if step == nregs - 1 and last_partial:
                 reads.append(fields.vd_head + step)
             if any(addr in poisoned for addr in reads):
-                return Outcome(writes, 0, True, step)
+                return Outcome(writes, 0, True, step, ERR_UNCORRECTABLE)
             word = pool[fields.vd_head + step]
             for lane in range(per_reg):
                 index = step * per_reg + lane
@@ -334,7 +339,9 @@ def run_command(cmd, pool, poisoned=frozenset()):
             if not fields.sf and fields.vs2_head != fields.vs1_head:
                 reads.append(fields.vs2_head + step)
             if any(addr in poisoned for addr in reads):
-                return Outcome([], 0, True, 0)
+                return Outcome([], 0, True, 0, ERR_UNCORRECTABLE)
+        if acc_upset_bits >= 2:
+            return Outcome([], 0, True, 0, ERR_ACC_ECC)
         total = 0
         for index in range(fields.count):
             first = to_signed(get_element(pool, fields.vs1_head, index, ew), ew)
@@ -344,9 +351,12 @@ def run_command(cmd, pool, poisoned=frozenset()):
         return Outcome([(fields.vd_head, total & WORD_MASK)], 0, False, 1)
 
     if fields.opcode in (OP_GATHER, OP_SCATTER):
-        trace = gs_trace(fields, pool, poisoned)
+        trace = gs_trace(fields, pool, poisoned, parity)
+        err = ERR_NONE
+        if trace.aborted:
+            err = ERR_GS_PARITY if trace.cause == "parity" else ERR_UNCORRECTABLE
         return Outcome([(entry.addr, entry.word) for entry in trace.entries if entry.write],
-                       trace.flags, trace.aborted, trace.written)
+                       trace.flags, trace.aborted, trace.written, err)
 
     raise ValueError(f"opcode {fields.opcode} has no execution")
 
@@ -401,7 +411,9 @@ class GsTrace:
     the command aborted (how far reads run ahead of an abort is timing).
     source_addrs and dest_addrs list the source and destination (tail or
     merge) reads in walk order, without poison; forwarded counts the scatter
-    merge bases taken from the forwarding window.
+    merge bases taken from the forwarding window. cause is what aborted the
+    command: 'poison' (an uncorrectable pool word), 'parity' (the queue entry
+    of a GsParityHit) or None.
     """
     entries: list
     flags: int
@@ -411,6 +423,44 @@ class GsTrace:
     source_addrs: list
     dest_addrs: list
     forwarded: int
+    cause: object = None
+
+
+GS_PARITY_KINDS = ("index", "source", "dest", "forward", "element")
+
+
+@dataclass(frozen=True)
+class GsParityHit:
+    """One gather/scatter queue entry with a parity error, named by what it holds.
+
+    The specification treats it as an uncorrectable read of that word: the
+    write unit that needs it becomes the abort marker. kind and number:
+
+    * 'index': index word `number` of the command (indices 4 number to
+      4 number + 3), as a poisoned index word;
+    * 'source': the `number`-th source read of the walk (GsTrace.source_addrs
+      order; scatter: source register `number`), as a poisoned source word;
+    * 'dest': the `number`-th destination read (GsTrace.dest_addrs order: the
+      gather tail, a scatter merge read), as a poisoned old word;
+    * 'forward': the base word of the `number`-th forwarded scatter merge;
+    * 'element': a descriptor or assembled word of the write unit whose
+      elements include element `number` (gather: its destination register;
+      scatter: the entry covering it).
+
+    Unlike a poisoned pool word it lives in the unit only: the pool stays
+    clean and a later run of the same command reads good words.
+    """
+    kind: str
+    number: int
+
+    def __post_init__(self):
+        if self.kind not in GS_PARITY_KINDS:
+            raise ValueError(f"parity hit kind {self.kind!r} not in {GS_PARITY_KINDS}")
+        if self.number < 0:
+            raise ValueError(f"parity hit number {self.number} is negative")
+
+    def hits(self, kind, number):
+        return self.kind == kind and self.number == number
 
 
 def gs_index(pool, head, element):
@@ -422,14 +472,14 @@ def _gs_marker(element):
     return GsEntry(None, 0, False, 0, 0, True, True, element, element)
 
 
-def _gather_trace(fields, pool, poisoned):
+def _gather_trace(fields, pool, poisoned, parity):
     lanes = fields.lanes
     count = fields.count
     limit = fields.scalar
     nregs = _regs_for(count, fields.ew)
     entries, source_addrs, dest_addrs = [], [], []
     previous_source = None
-    aborted = False
+    cause = None
     for reg in range(nregs):
         first, end = reg * lanes, min(reg * lanes + lanes, count)
         dest = fields.vd_head + reg
@@ -437,10 +487,12 @@ def _gather_trace(fields, pool, poisoned):
         # A partial last register keeps its old lanes past the count.
         word = pool[dest] if partial else 0
         flags = 0
-        poisoned_unit = False
         for element in range(first, end):
             if fields.vs2_head + element // INDEX_LANES in poisoned:
-                poisoned_unit = True
+                cause = "poison"
+                break
+            if parity.hits("index", element // INDEX_LANES):
+                cause = "parity"
                 break
             index = gs_index(pool, fields.vs2_head, element)
             if index >= limit:
@@ -454,23 +506,29 @@ def _gather_trace(fields, pool, poisoned):
                     source_addrs.append(source)
                     previous_source = source
                 if source in poisoned:
-                    poisoned_unit = True
+                    cause = "poison"
+                    break
+                if parity.hits("source", len(source_addrs) - 1):
+                    cause = "parity"
                     break
                 value = get_element(pool, fields.vs1_head, index, fields.ew)
             word = set_lane(word, element - first, fields.ew, value)
-        if partial:
+        if cause is None and partial:
             dest_addrs.append(dest)
             if dest in poisoned:
-                poisoned_unit = True
-        if poisoned_unit:
+                cause = "poison"
+            elif parity.hits("dest", len(dest_addrs) - 1):
+                cause = "parity"
+        if cause is None and parity.kind == "element" and first <= parity.number < end:
+            cause = "parity"
+        if cause is not None:
             entries.append(_gs_marker(first))
-            aborted = True
             break
         entries.append(GsEntry(dest, word, True, 1, flags, reg == nregs - 1, False, first, end))
-    return _gs_finish(entries, aborted, fields.count, source_addrs, dest_addrs, 0)
+    return _gs_finish(entries, cause, fields.count, source_addrs, dest_addrs, 0)
 
 
-def _scatter_trace(fields, pool, poisoned):
+def _scatter_trace(fields, pool, poisoned, parity):
     lanes = fields.lanes
     count = fields.count
     limit = fields.scalar
@@ -485,21 +543,28 @@ def _scatter_trace(fields, pool, poisoned):
     run_addr = None
     run_word = 0
     run_mask = 0
-    aborted = False
+    cause = None
 
     def close_run(end):
-        """Commit the open run as a write unit; False if its merge read is poisoned."""
+        """Commit the open run as a write unit; the abort cause if the unit
+        needs a poisoned word or a parity-hit entry, else None."""
         nonlocal forwarded
         if run_mask == full_mask:
             base = 0
         elif run_addr in window:
             base = image[run_addr]
             forwarded += 1
+            if parity.hits("forward", forwarded - 1):
+                return "parity"
         else:
             dest_addrs.append(run_addr)
             if run_addr in live_poison:
-                return False
+                return "poison"
+            if parity.hits("dest", len(dest_addrs) - 1):
+                return "parity"
             base = image.get(run_addr, pool[run_addr])
+        if parity.kind == "element" and entry_first <= parity.number < end:
+            return "parity"
         word = base
         for lane in range(lanes):
             if run_mask >> lane & 1:
@@ -510,7 +575,7 @@ def _scatter_trace(fields, pool, poisoned):
         image[run_addr] = word
         live_poison.discard(run_addr)
         window.append(run_addr)
-        return True
+        return None
 
     for element in range(count):
         if element % lanes == 0:
@@ -519,24 +584,37 @@ def _scatter_trace(fields, pool, poisoned):
         # the run open at that point (the index is unknown). A poisoned source
         # word poisons the run that holds its first element: an open run that
         # this element ends is still written.
-        if element % INDEX_LANES == 0 and fields.vs2_head + element // INDEX_LANES in poisoned:
-            aborted = True
-            break
+        if element % INDEX_LANES == 0:
+            if fields.vs2_head + element // INDEX_LANES in poisoned:
+                cause = "poison"
+                break
+            if parity.hits("index", element // INDEX_LANES):
+                cause = "parity"
+                break
         index = gs_index(pool, fields.vs2_head, element)
-        if element % lanes == 0 and fields.vs1_head + element // lanes in poisoned:
-            addr = fields.vd_head + index // lanes
-            if index < limit and run_addr is not None and addr != run_addr:
-                if close_run(element):
-                    entry_first, entry_flags = element, 0
-            aborted = True
-            break
+        if element % lanes == 0:
+            source_cause = None
+            if fields.vs1_head + element // lanes in poisoned:
+                source_cause = "poison"
+            elif parity.hits("source", element // lanes):
+                source_cause = "parity"
+            if source_cause is not None:
+                addr = fields.vd_head + index // lanes
+                if index < limit and run_addr is not None and addr != run_addr:
+                    closed = close_run(element)
+                    if closed is None:
+                        entry_first, entry_flags = element, 0
+                    else:
+                        source_cause = closed
+                cause = source_cause
+                break
         if index >= limit:
             entry_flags |= FLAG_SCATTER_OOR
             continue
         addr = fields.vd_head + index // lanes
         if run_addr is not None and addr != run_addr:
-            if not close_run(element):
-                aborted = True
+            cause = close_run(element)
+            if cause is not None:
                 break
             entry_first, entry_flags = element, 0
             run_addr = None
@@ -548,19 +626,21 @@ def _scatter_trace(fields, pool, poisoned):
         run_mask |= 1 << lane
     else:
         if run_addr is not None:
-            if not close_run(count):
-                aborted = True
+            cause = close_run(count)
+        elif parity.kind == "element" and entry_first <= parity.number < count:
+            cause = "parity"
         else:
             # No run holds the elements since the last entry (every element
             # out of range): an entry without a write ends the command.
             entries.append(GsEntry(None, 0, False, count - entry_first, entry_flags, True,
                                    False, entry_first, count))
-    if aborted:
+    if cause is not None:
         entries.append(_gs_marker(entry_first))
-    return _gs_finish(entries, aborted, count, source_addrs, dest_addrs, forwarded)
+    return _gs_finish(entries, cause, count, source_addrs, dest_addrs, forwarded)
 
 
-def _gs_finish(entries, aborted, count, source_addrs, dest_addrs, forwarded):
+def _gs_finish(entries, cause, count, source_addrs, dest_addrs, forwarded):
+    aborted = cause is not None
     done = [entry for entry in entries if not entry.aborted]
     flags = 0
     for entry in done:
@@ -572,24 +652,30 @@ def _gs_finish(entries, aborted, count, source_addrs, dest_addrs, forwarded):
                         source_reads=len(source_addrs),
                         dest_reads=len(dest_addrs),
                         writes=sum(1 for entry in entries if entry.write))
-    return GsTrace(entries, flags, aborted, written, slots, source_addrs, dest_addrs, forwarded)
+    return GsTrace(entries, flags, aborted, written, slots, source_addrs, dest_addrs, forwarded,
+                   cause)
 
 
-def gs_trace(cmd, pool, poisoned=frozenset()):
+_NO_PARITY_HIT = GsParityHit("index", 1 << 30)   # an index word no command has
+
+
+def gs_trace(cmd, pool, poisoned=frozenset(), parity=None):
     """Entries, flags, WRITTEN and slots of a GATHER or SCATTER run alone.
 
     `pool` is the pool at the command's start (not modified); `poisoned` the
-    registers whose stored word is uncorrectable. Entries after the abort
-    marker (committed ahead, leaving without a write) are timing and not listed.
+    registers whose stored word is uncorrectable; `parity` a GsParityHit (one
+    queue entry with a parity error) or None. Entries after the abort marker
+    (committed ahead, leaving without a write) are timing and not listed.
     """
     fields = decode(cmd)
     if fields.opcode not in (OP_GATHER, OP_SCATTER):
         raise ValueError(f"opcode {fields.opcode} is not a gather or scatter")
     if fields.count == 0:
         return GsTrace([], 0, False, 0, GsSlots(), [], [], 0)
+    hit = _NO_PARITY_HIT if parity is None else parity
     if fields.opcode == OP_GATHER:
-        return _gather_trace(fields, pool, frozenset(poisoned))
-    return _scatter_trace(fields, pool, frozenset(poisoned))
+        return _gather_trace(fields, pool, frozenset(poisoned), hit)
+    return _scatter_trace(fields, pool, frozenset(poisoned), hit)
 
 
 def gs_slot_count(cmd, pool):
@@ -611,9 +697,15 @@ def gs_slice_budget(cmd, slice_steps=16):
 
 
 def gs_cycle_bound(cmd, pool, scrub_interval=64):
-    """Cycles from the CMD_HI acknowledge to DONE: S + ceil(S / interval) + 24."""
+    """Cycles from the CMD_HI acknowledge to DONE:
+    S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24.
+
+    The scrubber takes one slot per SCRUB_INTERVAL cycles of the command's
+    whole duration T = S + scrub slots + 24, so the scrub term k satisfies
+    k <= ceil(T / SCRUB_INTERVAL), which the term above bounds."""
     total = gs_slot_count(cmd, pool).total
-    return total + -(-total // scrub_interval) + GS_IDLE_CYCLES
+    scrub = -(-(total + GS_IDLE_CYCLES) // (scrub_interval - 1))
+    return total + scrub + GS_IDLE_CYCLES
 
 
 # Index vectors for tests (lists of unsigned 16-bit indices).
@@ -680,11 +772,12 @@ G_ID, G_PARAMS, G_SCRUB_CTRL, G_SCRUB_STATUS = 0x00, 0x08, 0x10, 0x18
 G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST = 0x20, 0x28, 0x30, 0x38
 G_FIX_STATUS, G_TMR_MISMATCH = 0x40, 0x48
 G_FAULT_IRQ_STATUS, G_FAULT_IRQ_ENABLE, G_INIT_STATUS = 0x50, 0x58, 0x60
-G_FIFO_CORR = 0x68
+G_FIFO_CORR, G_GS_PARITY, G_DATA_ECC = 0x68, 0x70, 0x78
 GLOBAL_READ_ONLY = (G_ID, G_PARAMS, G_SCRUB_STATUS, G_SCRUB_ERR, G_ECC_CORR,
                     G_ECC_UNCORR, G_ECC_LAST, G_FIX_STATUS, G_TMR_MISMATCH,
-                    G_INIT_STATUS, G_FIFO_CORR)
-GLOBAL_LAST = G_FIFO_CORR
+                    G_INIT_STATUS, G_FIFO_CORR, G_GS_PARITY, G_DATA_ECC)
+GLOBAL_LAST = G_DATA_ECC
+DATA_ECC_UNCORR_LSB = 32       # DATA_ECC: [31:0] corrected, [63:32] uncorrectable
 # Global registers whose value depends on scrub timing or on injected upsets.
 GLOBAL_FAULT_REGS = (G_SCRUB_ERR, G_ECC_CORR, G_ECC_UNCORR, G_ECC_LAST,
                      G_FIX_STATUS, G_TMR_MISMATCH, G_FAULT_IRQ_STATUS, G_FIFO_CORR)
@@ -739,6 +832,8 @@ class _Channel:
         self.cmd_hi = 0
         self.fifo = deque()          # _FifoEntry [cmd_word, ecc_err]
         self.corr_moving = False     # a FIFO correction counted at a pop, not yet settled
+        self.gs_parity_hit = None    # GsParityHit planted in the active gather/scatter
+        self.acc_upset_bits = 0      # bits flipped in the active DOT's partial accumulator
         self.head_started = False
         self.halted = False
         self.tag = 0
@@ -800,6 +895,13 @@ class Engine:
         self.fault_irq_enable = 0x1
         self.upsets_injected = False
         self.fifo_corr = 0
+        # Counters of the protected data stores, moved only by the upsets a
+        # test plants there (gs_parity_error, acc_upset); pool and TMR upsets
+        # leave them alone.
+        self.gs_parity = 0
+        self.data_ecc_corr = 0
+        self.data_ecc_uncorr = 0
+        self.store_counts_known = True
         self.retirements = []
 
     def poison(self, reg):
@@ -828,6 +930,60 @@ class Engine:
             self._count_fifo_corr()
         else:
             entry.corr_pending = True
+
+    def gs_parity_error(self, chan, kind, number):
+        """The testbench flipped one bit of one gather/scatter queue entry of
+        the channel's active command; the entry holds what GsParityHit(kind,
+        number) names. Predicted when the command retires: the cut of an
+        uncorrectable read of that word, code GS_PARITY, GS_PARITY + 1."""
+        ch = self.chan[chan]
+        if not ch.fifo or decode(ch.fifo[0][0]).opcode not in (OP_GATHER, OP_SCATTER):
+            raise AssertionError(f"channel {chan} holds no gather or scatter for a parity error")
+        if ch.gs_parity_hit is not None:
+            raise AssertionError(f"channel {chan}: one parity error per command")
+        ch.gs_parity_hit = GsParityHit(kind, number)
+
+    def acc_upset(self, chan, bits):
+        """The testbench flipped `bits` (1 or 2) bits of the channel's partial
+        DOT accumulator between two of its slices. One: corrected on use, the
+        result unchanged, DATA_ECC[31:0] + 1. Two: the DOT aborts before its
+        write with ACC_ECC, nothing written, DATA_ECC[63:32] + 1."""
+        ch = self.chan[chan]
+        if bits not in (1, 2):
+            raise ValueError(f"{bits} accumulator bits: one or two")
+        if not ch.fifo or decode(ch.fifo[0][0]).opcode != OP_DOT:
+            raise AssertionError(f"channel {chan} holds no DOT for an accumulator upset")
+        if ch.acc_upset_bits:
+            raise AssertionError(f"channel {chan}: one accumulator upset per command")
+        ch.acc_upset_bits = bits
+
+    def store_counts_settled(self):
+        """GS_PARITY and DATA_ECC are determined: no planted upset waits for
+        its command to retire, and none met an earlier abort."""
+        return self.store_counts_known and not any(
+            ch.gs_parity_hit is not None or ch.acc_upset_bits for ch in self.chan)
+
+    def _count_store_upsets(self, outcome, parity, acc_bits):
+        """Move GS_PARITY and DATA_ECC for the upsets planted in a retired command."""
+        if parity is not None:
+            if outcome.err == ERR_GS_PARITY:
+                self.gs_parity = min(self.gs_parity + 1, COUNTER_MAX)
+            elif outcome.aborted:
+                # An earlier uncorrectable word stopped the command: whether the
+                # entry was still checked is timing.
+                self.store_counts_known = False
+            else:
+                raise AssertionError(f"parity hit {parity} names no entry of the command")
+        if acc_bits == 1:
+            if outcome.aborted:
+                self.store_counts_known = False
+            else:
+                self.data_ecc_corr = min(self.data_ecc_corr + 1, COUNTER_MAX)
+        elif acc_bits == 2:
+            if outcome.err == ERR_ACC_ECC:
+                self.data_ecc_uncorr = min(self.data_ecc_uncorr + 1, COUNTER_MAX)
+            else:
+                self.store_counts_known = False
 
     def _count_fifo_corr(self):
         self.fifo_corr = min(self.fifo_corr + 1, COUNTER_MAX)
@@ -897,15 +1053,20 @@ class Engine:
         cmd, _ = ch.fifo[0]
         verdict, err = self.verdict(chan)
         fields = decode(cmd)
+        parity, acc_bits = ch.gs_parity_hit, ch.acc_upset_bits
+        ch.gs_parity_hit, ch.acc_upset_bits = None, 0
         ch.fifo.popleft()
         self._head_arrived(chan)
         ch.head_started = False
         ch.retired = min(ch.retired + 1, 0xFFFF_FFFF)
         ch.tag = fields.tag
         if verdict == "reject":
+            if parity is not None or acc_bits:
+                raise AssertionError(f"channel {chan}: upset planted in a rejected command")
             result = Retirement(chan, cmd, "error", err, fields.tag, 0, [])
         else:
-            outcome = run_command(fields, self.pool, frozenset(self.poisoned))
+            outcome = run_command(fields, self.pool, frozenset(self.poisoned), parity, acc_bits)
+            self._count_store_upsets(outcome, parity, acc_bits)
             for addr, word in outcome.writes:
                 self._write_pool(addr, word)
             # Only a flag that goes from clear to set raises IRQ_STATUS.FLAG.
@@ -913,7 +1074,7 @@ class Engine:
                 ch.irq_status |= IRQ_FLAG
             ch.flags |= outcome.flags
             if outcome.aborted:
-                result = Retirement(chan, cmd, "error", ERR_UNCORRECTABLE, fields.tag,
+                result = Retirement(chan, cmd, "error", outcome.err, fields.tag,
                                     outcome.written, outcome.writes)
             else:
                 result = Retirement(chan, cmd, "done", ERR_NONE, fields.tag,
@@ -1079,6 +1240,10 @@ class Engine:
         if offset == G_FIFO_CORR:
             # Pool upsets do not move it; only planted FIFO upsets do.
             return ("ack", self.fifo_corr, FULL_MASK if self.fifo_corr_settled() else 0)
+        if offset in (G_GS_PARITY, G_DATA_ECC):
+            value = (self.gs_parity if offset == G_GS_PARITY else
+                     self.data_ecc_corr | self.data_ecc_uncorr << DATA_ECC_UNCORR_LSB)
+            return ("ack", value, FULL_MASK if self.store_counts_settled() else 0)
         if offset in GLOBAL_FAULT_REGS:
             # Without injected upsets nothing is ever corrected, detected or
             # dropped; with them the counts depend on which reader came first.

@@ -400,7 +400,8 @@ def test_gather_scatter_limit_zero_and_count_zero():
         zero = gs_cmd(opcode, 0, 0, 8)
         assert ivm.run_command(zero, pool) == ivm.Outcome([], 0, False, 0)
         assert ivm.gs_slot_count(zero, pool).total == 0
-        assert ivm.gs_cycle_bound(zero, pool) == 24
+        # S = 0: ceil(24 / 63) = 1 scrub slot on top of the 24 idle cycles.
+        assert ivm.gs_cycle_bound(zero, pool) == 25
 
 
 def test_scatter_entries_wr_inc_and_flags_by_hand():
@@ -444,8 +445,9 @@ def test_slot_counts_by_hand():
     ivm.gs_load(pool, VS2, ivm.gs_indices_identity(64), 16)
     slots = ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool)
     assert slots == ivm.GsSlots(16, 16, 0, 16) and slots.total == 48
-    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool) == 48 + 1 + 24
-    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool, scrub_interval=16) == 48 + 3 + 24
+    # S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24
+    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool) == 48 + 2 + 24
+    assert ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64), pool, scrub_interval=16) == 48 + 5 + 24
     # Identity int8: two index words a register, one source word.
     assert ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 0, 64, 64), pool) == ivm.GsSlots(16, 8, 0, 8)
     # Partial last register: one tail read; identity int16, 10 elements.
@@ -597,11 +599,10 @@ def test_random_poison_cuts_a_prefix(opcode):
 def test_fifo_corr_register():
     eng = ivm.Engine()
     page = ivm.chan_addr
-    assert ivm.G_FIFO_CORR == 0x68 == ivm.GLOBAL_LAST and ivm.G_INIT_STATUS == 0x60
+    assert ivm.G_FIFO_CORR == 0x68 and ivm.G_INIT_STATUS == 0x60
     assert ivm.G_FIFO_CORR in ivm.GLOBAL_READ_ONLY and ivm.G_FIFO_CORR in ivm.GLOBAL_FAULT_REGS
     assert eng.read(ivm.global_addr(ivm.G_FIFO_CORR)) == ("ack", 0)
     assert eng.write(ivm.global_addr(ivm.G_FIFO_CORR), 1) == ("err", None)
-    assert eng.read(ivm.global_addr(0x70)) == ("err", None)
     bad = cmd(opcode=1, vd_head=600, count=8)
     good = cmd(opcode=1, vd_head=0, vs1_head=100, vs2_head=200, count=8)
     for word in (bad, good, good, good):
@@ -715,3 +716,194 @@ def test_engine_second_configuration():
                 dict(scrub_interval=15)):
         with pytest.raises(ValueError):
             ivm.Engine(**bad)
+
+
+# ---------------------------------------------------------------------------
+# Protected data stores: gather/scatter queue parity, accumulator SECDED
+# ---------------------------------------------------------------------------
+def test_store_registers_and_codes():
+    eng = ivm.Engine()
+    assert (ivm.ERR_GS_PARITY, ivm.ERR_ACC_ECC) == (7, 8)
+    assert (ivm.G_GS_PARITY, ivm.G_DATA_ECC) == (0x70, 0x78) and ivm.GLOBAL_LAST == 0x78
+    for offset in (ivm.G_GS_PARITY, ivm.G_DATA_ECC):
+        assert offset in ivm.GLOBAL_READ_ONLY and offset not in ivm.GLOBAL_FAULT_REGS
+        assert eng.read(ivm.global_addr(offset)) == ("ack", 0)
+        assert eng.write(ivm.global_addr(offset), 1) == ("err", None)
+        # Pool and TMR upsets do not move them: still determined.
+        eng.note_upset()
+        assert eng.read(ivm.global_addr(offset)) == ("ack", 0)
+    assert eng.read(ivm.global_addr(0x80)) == ("err", None)
+    with pytest.raises(ValueError):
+        ivm.GsParityHit("queue", 0)
+
+
+def test_gs_parity_hits_by_hand():
+    pool = [0] * NREG
+    # Gather int16, 4 registers, identity indices except element 9 -> 40
+    # (source word 10, read between source words 2 and 2 again).
+    indices = list(range(16))
+    indices[9] = 40
+    ivm.gs_load(pool, VS2, indices, 16)
+    ivm.gs_load(pool, VS1, list(range(100, 164)), 16)
+    gather = gs_cmd(ivm.OP_GATHER, 1, 16, 64)
+    clean = ivm.gs_trace(gather, pool)
+    assert clean.source_addrs == [VS1, VS1 + 1, VS1 + 2, VS1 + 10, VS1 + 2, VS1 + 3]
+
+    def cut(kind, number, command=gather):
+        trace = ivm.gs_trace(command, pool, parity=ivm.GsParityHit(kind, number))
+        assert trace.aborted and trace.cause == "parity"
+        assert (trace.entries[-1].write, trace.entries[-1].aborted) == (False, True)
+        return trace.written
+
+    # Index word 2 holds elements 8..11: register 2 is the first to need it.
+    assert cut("index", 2) == 2
+    # The fifth source read (word 2 again, for element 10) is register 2's.
+    assert cut("source", 4) == 2
+    assert cut("source", 5) == 3
+    assert cut("element", 15) == 3 and cut("element", 0) == 0
+    # The tail of a partial last register is its only destination read.
+    assert cut("dest", 0, gs_cmd(ivm.OP_GATHER, 1, 14, 64)) == 3
+    # A hit that names nothing of the command leaves it whole.
+    assert not ivm.gs_trace(gather, pool, parity=ivm.GsParityHit("dest", 0)).aborted
+    # Scatter int16: runs on words 0, 2, 0 (forwarded), 5.
+    ivm.gs_load(pool, VS2, [0, 1, 8, 9, 2, 3, 20, 21], 16)
+    scatter = gs_cmd(ivm.OP_SCATTER, 1, 8, 64)
+    clean = ivm.gs_trace(scatter, pool)
+    assert [e.addr for e in clean.entries] == [VD, VD + 2, VD, VD + 5]
+    assert clean.dest_addrs == [VD, VD + 2, VD + 5] and clean.forwarded == 1
+    assert cut("forward", 0, scatter) == 4        # run 2 takes its base from run 0
+    assert cut("dest", 2, scatter) == 6           # run 3's merge read
+    assert cut("dest", 0, scatter) == 0
+    assert cut("element", 5, scatter) == 4
+    # Source register 1 (elements 4..7): its first element ends run 1, which is written.
+    assert cut("source", 1, scatter) == 4
+    assert cut("index", 1, scatter) == 2          # run 1 is open at element 4
+    assert not ivm.gs_trace(scatter, pool, parity=ivm.GsParityHit("forward", 1)).aborted
+
+
+@pytest.mark.parametrize("opcode", [ivm.OP_GATHER, ivm.OP_SCATTER])
+def test_gs_parity_cut_equals_poisoned_word(opcode):
+    """A parity error in the entry of an index word, or of a scatter source
+    word, cuts the command where the same word read uncorrectable does."""
+    rng = random.Random(77 + opcode)
+    for trial in range(60):
+        pool = random_pool(300 + trial)
+        ew16 = rng.randrange(2)
+        lanes = 4 if ew16 else 8
+        count = rng.randint(1, 40)
+        limit = rng.randint(1, 48)
+        ivm.gs_load(pool, VS2, [rng.randrange(limit + 4) for _ in range(count)], 16)
+        command = gs_cmd(opcode, ew16, count, limit)
+        for word in range(-(-count // 4)):
+            hit = ivm.gs_trace(command, pool, parity=ivm.GsParityHit("index", word))
+            poisoned = ivm.gs_trace(command, pool, frozenset({VS2 + word}))
+            assert (hit.written, hit.flags, hit.entries) == (
+                poisoned.written, poisoned.flags, poisoned.entries)
+            assert (hit.cause, poisoned.cause) == ("parity", "poison")
+        if opcode == ivm.OP_SCATTER:
+            for reg in range(-(-count // lanes)):
+                hit = ivm.gs_trace(command, pool, parity=ivm.GsParityHit("source", reg))
+                poisoned = ivm.gs_trace(command, pool, frozenset({VS1 + reg}))
+                assert (hit.written, hit.entries) == (poisoned.written, poisoned.entries)
+
+
+def test_engine_gs_parity_abort_and_resume():
+    page = ivm.chan_addr
+    eng = ivm.Engine()
+    for reg, word in enumerate(words(list(range(1, 65)), 16)):
+        eng.write(ivm.pool_addr(VS1 + reg), word)
+    for reg, word in enumerate(ivm.gs_index_words(list(range(32)))):
+        eng.write(ivm.pool_addr(VS2 + reg), word)
+    gather = gs_cmd(ivm.OP_GATHER, 1, 32, 64, vd=50) | 0x5A << 56
+    push(eng, 3, gather)
+    eng.started(3)
+    eng.gs_parity_error(3, "index", 5)
+    with pytest.raises(AssertionError):
+        eng.gs_parity_error(3, "index", 6)       # one per command
+    assert eng.read(ivm.global_addr(ivm.G_GS_PARITY)) == ("ack", None)   # not yet retired
+    result = eng.retired(3)
+    assert (result.kind, result.err, result.written) == ("error", ivm.ERR_GS_PARITY, 5)
+    assert [addr for addr, _ in result.writes] == [50, 51, 52, 53, 54]
+    assert eng.read(page(3, ivm.ERR_DETAIL)) == ("ack", ivm.ERR_GS_PARITY | 0x5A << 8 | 5 << 16)
+    assert eng.read(page(3, ivm.IRQ_STATUS)) == ("ack", ivm.IRQ_ERROR)
+    assert eng.irq_expected(3) and eng.chan[3].halted
+    assert eng.read(ivm.global_addr(ivm.G_GS_PARITY)) == ("ack", 1)
+    # Nothing is left in the pool: no fault counter moves, the word reads back.
+    assert not eng.upsets_injected and not eng.poisoned
+    assert eng.read(ivm.global_addr(ivm.G_ECC_UNCORR)) == ("ack", 0)
+    eng.write(page(3, ivm.IRQ_STATUS), 0x7)
+    eng.write(page(3, ivm.CONTROL), ivm.CONTROL_RESUME)
+    push(eng, 3, gather)
+    assert eng.retired(3).kind == "done"
+    assert eng.pool[57] == words([29, 30, 31, 32], 16)[0]
+    assert eng.read(ivm.global_addr(ivm.G_GS_PARITY)) == ("ack", 1)
+    # Only a gather or scatter holds the queues.
+    push(eng, 4, cmd(opcode=1, vd_head=300, vs1_head=0, vs2_head=8, count=8))
+    with pytest.raises(AssertionError):
+        eng.gs_parity_error(4, "index", 0)
+    eng.retired(4)
+    # A poisoned word that stops the command first leaves the count to timing.
+    eng.poison(VS2)
+    push(eng, 5, gather)
+    eng.gs_parity_error(5, "index", 3)
+    assert eng.retired(5).err == ivm.ERR_UNCORRECTABLE
+    assert eng.read(ivm.global_addr(ivm.G_GS_PARITY)) == ("ack", None)
+    eng.reset()
+    assert eng.read(ivm.global_addr(ivm.G_GS_PARITY)) == ("ack", 0)
+
+
+def test_engine_accumulator_upsets():
+    page = ivm.chan_addr
+    eng = ivm.Engine()
+    first, second = list(range(-64, 64)), [3 * v - 7 for v in range(128)]
+    for reg, word in enumerate(words(first, 16)):
+        eng.write(ivm.pool_addr(100 + reg), word)
+    for reg, word in enumerate(words(second, 16)):
+        eng.write(ivm.pool_addr(200 + reg), word)
+    dot = cmd(opcode=ivm.OP_DOT, ew16=1, vd_head=10, vs1_head=100, vs2_head=200, count=128,
+              tag=0x33)
+    want = int(np.dot(np.array(first, dtype=np.int64), np.array(second, dtype=np.int64)))
+    eng.write(ivm.pool_addr(10), 0x1234)
+    # One bit: corrected on use, the result as without the upset.
+    push(eng, 1, dot)
+    eng.acc_upset(1, 1)
+    assert eng.read(ivm.global_addr(ivm.G_DATA_ECC)) == ("ack", None)
+    assert eng.retired(1).kind == "done"
+    assert eng.pool[10] == want & ivm.WORD_MASK
+    assert eng.read(ivm.global_addr(ivm.G_DATA_ECC)) == ("ack", 1)
+    # Two bits: ACC_ECC before the write, nothing written, the channel halts.
+    eng.write(ivm.pool_addr(10), 0x1234)
+    push(eng, 1, dot)
+    eng.acc_upset(1, 2)
+    result = eng.retired(1)
+    assert (result.kind, result.err, result.written, result.writes) == (
+        "error", ivm.ERR_ACC_ECC, 0, [])
+    assert eng.pool[10] == 0x1234 and eng.chan[1].halted
+    assert eng.read(page(1, ivm.ERR_DETAIL)) == ("ack", ivm.ERR_ACC_ECC | 0x33 << 8)
+    assert eng.read(ivm.global_addr(ivm.G_DATA_ECC)) == ("ack", 1 | 1 << 32)
+    assert not eng.upsets_injected
+    eng.write(page(1, ivm.IRQ_STATUS), 0x7)
+    eng.write(page(1, ivm.CONTROL), ivm.CONTROL_RESUME)
+    push(eng, 1, dot)
+    assert eng.retired(1).kind == "done" and eng.pool[10] == want & ivm.WORD_MASK
+    with pytest.raises(ValueError):
+        eng.acc_upset(1, 3)
+    push(eng, 2, gs_cmd(ivm.OP_GATHER, 1, 4, 8))
+    with pytest.raises(AssertionError):
+        eng.acc_upset(2, 1)                      # only a DOT has a partial accumulator
+
+
+def test_gs_bound_at_the_second_parameter_set():
+    """The corrected bound at S = 4796 (the int8 random scatter of 256
+    registers) and SCRUB_INTERVAL = 16: ceil(4820 / 15) = 322 scrub slots."""
+    pool = [0] * 1024
+    ivm.gs_load(pool, 0, ivm.gs_indices_identity(64), 16)
+    total = ivm.gs_slot_count(gs_cmd(ivm.OP_GATHER, 1, 64, 64, vd=400, vs1=200, vs2=0), pool).total
+    assert total == 48
+    assert 4796 + -(-(4796 + 24) // 15) + 24 == 5142
+    for interval in (16, 64, 65535):
+        bound = ivm.gs_cycle_bound(gs_cmd(ivm.OP_GATHER, 1, 64, 64, vd=400, vs1=200, vs2=0),
+                                   pool, interval)
+        scrub = bound - total - 24
+        # The scrub term covers one slot per interval of the whole duration.
+        assert scrub * interval >= bound and (scrub - 1) * (interval - 1) < total + 24

@@ -1,9 +1,10 @@
-"""Upsets in the control state of iron_vector: TMR register copies and the
-command FIFO's stored payload codewords, written through cocotb's public
+"""Upsets in the state of iron_vector: TMR register copies, the command
+FIFO's head register and command store rows, written through cocotb's public
 access between two clock edges, as a particle strike would."""
 
 from cocotb.handle import HierarchyArrayObject, HierarchyObject, Immediate
 
+import sram_upset
 from model import hsiao
 
 COPIES = ("copy_a_q", "copy_b_q", "copy_c_q")
@@ -85,19 +86,22 @@ class TmrRegister:
 
 class FifoPayload:
     """The stored 72-bit codewords of one channel's command FIFO: the head
-    entry is {head_hi_q, head_lo_q} (the head register, named HEAD here),
-    an entry behind it is {payload_hi_q[k], payload_lo_q[k]} in the array slot
-    k that many places past the read pointer, and every entry is a Hsiao
-    codeword of one 64-bit command half. The head's array copy is not read
-    again once the head register holds it."""
+    entry is {head_hi_q, head_lo_q} (the head register, named HEAD here); an
+    entry behind it is in the shared command store, two rows of its store
+    slot (low half first), the slot that many places past the head's; every
+    entry is a Hsiao codeword of one 64-bit command half. The head's store
+    slot is not read again once the head register holds it."""
 
     HEAD = "head"
 
     def __init__(self, dut, chan, depth):
         self.fifo = dut.gen_chan[chan].u_fifo
+        self.store = dut.u_cmd_store.u_wrap
+        self.chan = chan
         self.depth = depth
 
     def read_pointer(self):
+        """Ring position of the head entry, which is its store slot."""
         return self.fifo.u_rd_ptr_tmr.q_o.value.to_unsigned()
 
     def level(self):
@@ -105,25 +109,36 @@ class FifoPayload:
 
     def slot_of(self, position):
         """Storage of the entry `position` places behind the head: the head
-        register for the head, else its array slot."""
+        register for the head, else its store slot."""
         if position == 0:
             return self.HEAD
         return (self.read_pointer() + position) % self.depth
 
-    def _signal(self, slot, half):
-        if slot == self.HEAD:
-            return self.fifo.head_hi_q if half == "hi" else self.fifo.head_lo_q
-        return (self.fifo.payload_hi_q if half == "hi" else self.fifo.payload_lo_q)[slot]
+    def row(self, slot, half):
+        """Command store row of one half of a channel's store slot."""
+        return (self.chan * self.depth + slot) * 2 + (1 if half == "hi" else 0)
+
+    def _head_signal(self, half):
+        return self.fifo.head_hi_q if half == "hi" else self.fifo.head_lo_q
 
     def codeword(self, slot, half):
-        return self._signal(slot, half).value.to_unsigned()
+        """The stored codeword, or None for a store row never written."""
+        if slot == self.HEAD:
+            return self._head_signal(half).value.to_unsigned()
+        return sram_upset.store_read_word(self.store, self.row(slot, half))
 
     def flip(self, slot, half, bits):
         """Invert codeword `bits` of one half of `slot` (0..63 data, 64..71 check)."""
-        codeword = self.codeword(slot, half)
         for bit in bits:
             if not 0 <= bit < hsiao.CODE_BITS:
                 raise ValueError(f"codeword bit {bit} is outside the 72-bit word")
-            codeword ^= 1 << bit
-        self._signal(slot, half).value = Immediate(codeword)
+        if slot == self.HEAD:
+            codeword = self.codeword(slot, half)
+            for bit in bits:
+                codeword ^= 1 << bit
+            self._head_signal(half).value = Immediate(codeword)
+            return codeword
+        codeword = None
+        for bit in bits:
+            codeword = sram_upset.store_flip_bit(self.store, self.row(slot, half), bit)
         return codeword

@@ -1,6 +1,6 @@
 """Fault tolerance of iron_vector at the top level: single-copy TMR upsets
 during random command streams, two-copy upsets with a predictable wrong vote,
-and upsets in the command FIFO's stored payload."""
+and upsets in the command FIFO's head register and command store rows."""
 import random
 
 import cocotb
@@ -17,8 +17,10 @@ FAULT_TMR_BIT = 1 << 1      # FAULT_IRQ_STATUS.TMR
 FAULT_UNCORR_BIT = 1 << 0   # FAULT_IRQ_STATUS.UNCORR
 STATUS_LEVEL_LSB = 12        # STATUS.FIFO_LEVEL
 # Units whose control state the specification puts in TMR registers (the
-# gather/scatter unit among them); the campaign must find registers in each.
-TMR_UNITS = ("gen_chan", "u_checker", "u_scheduler", "u_seq", "u_dp", "u_wq", "u_frontend", "u_gs")
+# gather/scatter unit and the command store among them); the campaign must
+# find registers in each, and none in a unit not listed here.
+TMR_UNITS = ("gen_chan", "u_cmd_store", "u_checker", "u_scheduler", "u_seq", "u_dp", "u_wq",
+             "u_frontend", "u_gs")
 
 
 async def mid_cycle(env):
@@ -185,6 +187,8 @@ async def tmr_campaign(dut, seed, commands_per_channel, gap):
     units = {reg.unit for reg in regs}
     missing = [unit for unit in TMR_UNITS if unit not in units]
     assert not missing, f"no TMR registers found in {missing}"
+    unlisted = sorted(units - set(TMR_UNITS))
+    assert not unlisted, f"TMR registers in units the campaign does not list: {unlisted}"
     dut._log.info(f"{len(regs)} TMR registers in {sorted(units)}, "
                   f"{sum(reg.width for reg in regs)} bits per copy")
     flip_rng = random.Random(seed * 1_000_003 + 17)
@@ -320,9 +324,14 @@ async def test_tmr_two_copies_window_limit(dut):
 
 
 def stale_entry(payload, slot):
-    """(command, uncorrectable) decoded from the stored codewords of `slot`."""
-    data_lo, _, _, unc_lo, _ = hsiao.decode(payload.codeword(slot, "lo"))
-    data_hi, _, _, unc_hi, _ = hsiao.decode(payload.codeword(slot, "hi"))
+    """(command, uncorrectable) decoded from the stored codewords of `slot`;
+    a store row never written holds no command (taken as uncorrectable: the
+    test only counts the entry and flushes it)."""
+    words = [payload.codeword(slot, half) for half in ("lo", "hi")]
+    if None in words:
+        return 0, True
+    data_lo, _, _, unc_lo, _ = hsiao.decode(words[0])
+    data_hi, _, _, unc_hi, _ = hsiao.decode(words[1])
     return (data_hi << 64) | data_lo, bool(unc_lo or unc_hi)
 
 
@@ -545,11 +554,12 @@ async def halt_with_queue(env, chan, goods, tag_base):
 
 @cocotb.test()
 async def test_fifo_single_bit_upsets(dut):
-    """Single-bit upsets in queued FIFO entries behind the head (data and
-    check bits, low and high halves, one entry with both halves hit) stay in
-    their slots until the entry reaches the head, are corrected there, execute
-    correctly and count once each in FIFO_CORR; an upset in the waiting head
-    itself is written back into the head register at once."""
+    """Single-bit upsets in queued FIFO entries behind the head, in their
+    command store rows (data and check bits, low and high halves, one entry
+    with both halves hit), stay there until the entry reaches the head, are
+    corrected on the way into the head register, execute as pushed and count
+    once each in FIFO_CORR; an upset in the waiting head register itself is
+    corrected in place at once."""
     env = TopEnv(dut, seed=41)
     await env.start()
     chan = 5
@@ -593,9 +603,9 @@ async def test_fifo_single_bit_upsets(dut):
             await env.check_everything(bus_pool=round_number == 2)
             tail = env.model.retirements[-env.fifo_depth:]
             assert all(r.kind == "done" for r in tail), tail
-            # An entry is corrected in the head register once it reaches the
-            # head; its array slot is not read again and keeps the upset
-            # until a push reuses it.
+            # An entry is corrected on its way into the head register; its
+            # store rows are not read again and keep the upset until a push
+            # reuses them.
             for (slot, half), bit in planted.items():
                 assert hsiao.syndrome(payload.codeword(slot, half)) != 0, \
                     f"slot {slot} {half} bit {bit} rewritten after its entry left"
@@ -611,9 +621,10 @@ async def test_fifo_single_bit_upsets(dut):
 
 @cocotb.test()
 async def test_fifo_double_bit_upsets(dut):
-    """A double-bit upset in a queued entry: when it reaches the head it is
-    rejected CMD_ECC with nothing written and the channel halts; RESUME runs
-    the entries behind it, FLUSH drops them, and the channel works again."""
+    """A double-bit upset in one half of a queued entry (in its command store
+    rows) or of the head register: when it reaches the head it is rejected
+    CMD_ECC with nothing written and the channel halts; RESUME runs the
+    entries behind it, FLUSH drops them, and the channel works again."""
     env = TopEnv(dut, seed=42)
     await env.start()
     chan = 6

@@ -1,7 +1,9 @@
-"""Fault-tolerance tests of iron_vector at the top level (fault_tb): TMR and
-command FIFO upsets. The two-copy group runs with Verilator's error limit
-raised, so an assertion that a double upset breaks reports and the run goes
-on; every assertion reported must be one listed here with its reason."""
+"""Fault-tolerance tests of iron_vector at the top level: TMR and command
+FIFO upsets (fault_tb), upsets in the command store, the gather/scatter
+queues and the dot accumulators (store_tb). The two-copy group runs with
+Verilator's error limit raised, so an assertion that a double upset breaks
+reports and the run goes on; every assertion reported must be one listed here
+with its reason."""
 import os
 import re
 import sys
@@ -21,7 +23,11 @@ GROUPS = {
     "tmr_two_copies": ["test_tmr_two_copies_window_limit", "test_tmr_two_copies_fifo_level",
                        "test_tmr_two_copies_round_robin_pointers",
                        "test_tmr_two_copies_slice_counter", "test_tmr_two_copies_credit_count"],
+    "data_stores": ["test_cmd_store_upsets_while_running", "test_gs_parity_errors",
+                    "test_acc_upsets"],
 }
+# The cocotb module of each group (default fault_tb).
+MODULES = {"data_stores": "store_tb"}
 # Groups whose assertion failures are reported and judged here instead of
 # ending the simulation.
 LOGGED_GROUPS = {"tmr_two_copies"}
@@ -115,7 +121,8 @@ def judge_assertions(text):
 def test_faults(group):
     name = f"top_faults_{group}"
     settings = dict(name=name, toplevel="iron_vector", sources=iv_runner.sim_sources(),
-                    test_module="fault_tb", seed=1, testcase=GROUPS[group], test_dir=TOP_DIR)
+                    test_module=MODULES.get(group, "fault_tb"), seed=1, testcase=GROUPS[group],
+                    test_dir=TOP_DIR)
     if group not in LOGGED_GROUPS:
         iv_runner.run(**settings)
         return

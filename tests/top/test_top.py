@@ -41,8 +41,7 @@ GROUPS = {
                                  "test_gs_latency_targets",
                                  "test_slice_wait_with_gather_scatter"], {}),
     "second_params": ("params_tb", ["test_params_kernels_int8", "test_params_kernels_int16",
-                                    "test_params_random", "test_params_gs_latency_targets",
-                                    "test_params_gs_latency_known_miss"],
+                                    "test_params_random", "test_params_gs_latency_targets"],
                       SECOND_PARAMS),
 }
 

@@ -5,10 +5,10 @@ import os
 import cocotb
 from pathlib import Path
 import numpy as np
-from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.wishbone.driver import WBOp, WishboneMaster
 
+from fault_inject import FifoPayload
 from model import iv_model as ivm
 from tb_env import CLOCK_PS, SETTLE, TopEnv, SRC_SCRUB_BIT, GRANT_ADDR_LSB, GRANT_ADDR_W
 
@@ -661,21 +661,20 @@ async def test_rejections(dut):
         assert all(r.tag < 0x60 or r.tag > 0x63 for r in env.model.retirements)
         # CMD_ECC: a FIFO entry with an uncorrectable payload is rejected. The
         # entry is queued behind a rejected command, then two bits of its
-        # stored low half are flipped in every array slot and in the head
-        # register (which of them holds it is the pointers' business: the
-        # entry may be the head); the storage names are the FIFO's
-        # declarations. The bits are in vd_head and vs1_head, not in the tag,
-        # which the rejection reports as it reads.
+        # stored low half are flipped in every written command store row of
+        # the channel's slots and in the head register (which of them holds
+        # it is the pointers' business: the entry may be the head). The bits
+        # are in vd_head and vs1_head, not in the tag, which the rejection
+        # reports as it reads.
         env.push_ops(6, command(ivm.OP_ADD, vd=600, count=8, tag=0x65))
         await env.wait_until(lambda: env.model.chan[6].halted, 2_000, "halt")
         env.push_ops(6, command(ivm.OP_ADD, vd=306, vs1=10, vs2=20, count=8, tag=0x66))
         await env.drain()
-        fifo = dut.gen_chan[6].u_fifo
-        for slot in range(env.fifo_depth):
-            stored = fifo.payload_lo_q[slot].value.to_unsigned()
-            fifo.payload_lo_q[slot].value = Immediate(stored ^ (1 << 9) ^ (1 << 30))
-        stored = fifo.head_lo_q.value.to_unsigned()
-        fifo.head_lo_q.value = Immediate(stored ^ (1 << 9) ^ (1 << 30))
+        await env.cycles(4)                 # the store's push buffer has written it
+        payload = FifoPayload(dut, 6, env.fifo_depth)
+        for slot in [payload.HEAD, *range(env.fifo_depth)]:
+            if payload.codeword(slot, "lo") is not None:
+                payload.flip(slot, "lo", [9, 30])
         env.model.fifo_ecc_error(6, 0)
         await env.write(ivm.chan_addr(6, ivm.IRQ_STATUS), 0x7)
         await env.write(ivm.chan_addr(6, ivm.CONTROL), ivm.CONTROL_RESUME)
