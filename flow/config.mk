@@ -62,12 +62,12 @@ export MACRO_PLACE_HALO = 40 40
 # sets setup, the fast one (1.32 V, -40 C) usually sets hold.
 export CORNERS = slow fast
 
-# Fixed die, sized from the synthesised area: about 1.8 mm2 of standard
-# cells once the flow strips abc's buffers (17,700 flops, half of them TMR
-# copies) plus the macros and their halos, for about 50% utilisation (the
-# command store's 64 x 64 macro, 784 x 64 um, was added without resizing).
-# The core sits 20 um inside the die so the platform's TopMetal power ring
-# fits in between.
+# Fixed die, sized from the synthesised area measured by `make synth`:
+# 1.84 mm2 of standard cells once the flow strips abc's buffers (16,428
+# flops) plus the three macros with their halos, 2.07 mm2 in all, which the
+# floorplan reports as 54% utilisation of this core (the 55% aim). The core
+# sits 20 um inside the die so the platform's TopMetal power ring fits in
+# between.
 export DIE_AREA = 0 0 2000 2000
 export CORE_AREA = 20 20 1980 1980
 

@@ -832,9 +832,33 @@ module iv_scheduler_checker
   // a_one_context and a_offer_eligible twin p_one_slice_per_channel,
   // p_offer_not_in_seq and p_ctx_offer_one_channel; a_in_seq_by_handshake
   // and a_report_in_seq twin p_in_seq_matches; a_no_conflict twins the group
-  // checker's p_started_never_stalled. The round-robin and no-hang bounds
-  // have no twin here: a two-copy upset of a round-robin pointer (a fault
-  // test) would break them outside the single-upset model.
+  // checker's p_started_never_stalled. a_twin_slice_round_robin twins
+  // p_slice_round_robin: a channel that wants a slice waits for at most
+  // CHANNELS - 1 other slices (a two-copy upset of the slice pointer, a fault
+  // test outside the single-upset model, may break it). The start-pick and
+  // offer bounds of the no-hang argument have no twin here.
+  logic [3:0] twin_slice_wait_q[CHANNELS];
+
+  for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_twin_rr
+    logic wants_slice;
+    assign wants_slice = (state_now[chan_idx] == CH_ACTIVE) && !chan_in_seq_q[chan_idx] &&
+        !chan_all_issued_q[chan_idx];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        twin_slice_wait_q[chan_idx] <= '0;
+      end else if (!wants_slice || ctx_hit[chan_idx]) begin
+        twin_slice_wait_q[chan_idx] <= '0;
+      end else if (ctx_handshake) begin
+        twin_slice_wait_q[chan_idx] <= twin_slice_wait_q[chan_idx] + 4'd1;
+      end
+    end
+
+    a_twin_slice_round_robin :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        twin_slice_wait_q[chan_idx] <= 4'(CHANNELS - 1));
+  end
+
   // ---------------------------------------------------------------------------
   // End of the twins of the formal properties
   // ---------------------------------------------------------------------------

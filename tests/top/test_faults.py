@@ -68,6 +68,10 @@ EXPECTED_FAILURES = [
     (r"^iron_vector\.u_seq\.u_iv_access_seq_checker$", "a_credit_conservation",
      "the checker counts credits from takes and returns; the upset count differs "
      "from it until reset"),
+    (r"^iron_vector\.u_scheduler\.u_iv_scheduler_checker\.gen_twin_rr\[\d\]$",
+     "a_twin_slice_round_robin",
+     "the upset slice pointer may pass over a waiting channel once, so it waits "
+     "more than CHANNELS - 1 other slices for that round"),
     (r"^iron_vector\.u_scheduler\.u_iv_scheduler_checker$", "a_offer_stable",
      "the upset slice pointer moves a waiting offer to another eligible channel; "
      "a_offer_eligible still holds, so the sequencer only takes eligible contexts"),
