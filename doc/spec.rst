@@ -498,7 +498,8 @@ controller; clock uncertainty 0.3 ns for setup and 0.1 ns for hold (clock
 jitter and on-chip variation); ``rst_ni`` false-pathed into the reset
 synchroniser, whose output's recovery and removal are timed. The machinery
 is ready and has been run in full on the ``sram_edac`` block; it has not yet
-been run on the engine.
+been run on the engine (the engine's top-level test module has been run on
+the RTL only).
 
 Pool port
 ---------

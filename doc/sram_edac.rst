@@ -609,3 +609,65 @@ Stock-flow synthesis and floorplan (``make synth-edac``, default parameters):
 kept), 163,000 um2 before the floorplan; slow-corner setup slack 6.82 ns
 register to register and 3.91 ns from a port (memory-port inputs through the
 fall-through head into the sequencer's state), with ideal wires.
+
+Layout and gate-level checks
+----------------------------
+
+``make pnr BLOCK=sram_edac`` runs the stock OpenROAD flow on
+``flow/sram_edac/config.mk`` and ``flow/sram_edac/constraint.sdc`` through
+final routing and its reports, outside the source tree, then:
+
+- the flow's own ``run`` step reads the routed database with the extracted
+  parasitics and reports, at the slow and the fast corner, every violating
+  endpoint, the ten worst setup and hold paths and the worst reset recovery
+  and removal check, and counts routed and unrouted nets;
+- ``flow/pnr_report.py`` prints those figures with the router's DRC count,
+  the power grid check, cells, area and utilisation, and fails on a missing
+  report or section, an unparsed line, an unrouted net, a DRC violation, an
+  instance off the grid or any negative setup or hold slack;
+- ``make gatesim`` runs the routed netlist in Icarus with the PDK's cell
+  models (``-gno-specify``): the reset check starts every flop at X, holds
+  ``rst_ni`` low four cycles, releases it through the synchronizer and
+  requires every non-data output (ACK, ERR, STALL of both ports, both
+  interrupts, the SRAM address, chip selects, strobes and output enables)
+  known and idle for 2,000 cycles; the top-level test drives both Wishbone
+  ports through the block tests' environment against the Python model:
+  six words written in both banks and read back, a partial write, a data
+  bit and a check bit flipped through the SRAM model's backdoor, both read
+  corrected, counted, logged and written back.
+
+Constraints: ``clk_i`` at 13.333 ns for the block, the bus and the pins.
+The bus masters and the interrupt controller take 30 % of the period (4.0
+ns) on each bus port (their clock-to-output on inputs, their input logic
+and setup on outputs); the pad ring and board take 50 % (6.7 ns) on each
+SRAM pin, whose access times the TIMING register counts in cycles. Clock
+uncertainty 0.3 ns for setup (clock jitter and on-chip variation the flow
+does not derate) and 0.1 ns for hold. ``rst_ni`` is false-pathed into the
+reset synchronizer; the synchronized reset's recovery and removal at every
+flop are timed. The die is 585 x 585 um, sized from the synthesised area
+(163,050 um2) for about 55 % utilisation.
+
+Icarus 13 miscounts ``$countones`` of an expression, so the SRAM model's
+check that at most one chip select is low misfires under Icarus; the
+gate-level test makes that check itself on the pins and takes every other
+kind of protocol violation from the model.
+
+Figures of ``make pnr BLOCK=sram_edac`` at the default parameters (three
+cores on a shared machine, 2 h 23 min, of which detailed routing 1 h 53 min):
+
+=========================  ===================================================
+routing                    10,087 nets routed, 0 unrouted; 0 router DRC
+                           violations; 0 instances off the power grid
+slow corner (1.08 V)       setup WNS +0.887 ns, TNS 0 (``mem_adr_i[19]`` into
+                           the SRAM data-out flops); hold WNS +0.206 ns, TNS 0
+fast corner (1.32 V)       setup WNS +5.833 ns, TNS 0; hold WNS +0.030 ns,
+                           TNS 0 (the synchronizer's second flop)
+reset recovery / removal   +8.03 / +0.82 ns slow, +11.08 / +0.25 ns fast
+cells, area, utilisation   10,037 standard cells, 167,407 um2, 56.8 %
+gate-level checks          reset check: 33 non-data outputs known and idle
+                           for 2,000 cycles; top-level test passed
+=========================  ===================================================
+
+The flow's final report also counts 97 nets over the cell library's fanout
+limit (no slew or capacitance violation); the sign-off criteria above do not
+include it.
