@@ -286,17 +286,26 @@ How the figures are computed:
 Figures
 -------
 
-Not yet measured by a complete ``make coverage`` run. A run on the tree as
-committed with the command store (eight-channel top-level groups stopped at
-the front-end checker's ``a_stall_only_while_pending``, which did not yet
-allow the command store's STALL cycle; unit runs incomplete) gave line
-395/403 (98.0%) and branch 465/484 (96.1%) over the files it reached; below
-90% only ``iv_scrubber.sv`` branch (87.5%, the two uncorrectable-log arms,
-hit in the scrubber unit test that had not run) and ``iv_frontend.sv``
-branch (85.4%, pool window state arms under a dropped CYC, hit in the front
-end unit test). Unit runs alone: every unit of the synthesis list that
-they build at 100% line, branch 100% but ``iv_frontend.sv`` (47 of 48: a
-window write granted in the cycle CYC drops).
+Measured by one complete ``make coverage`` run of the whole suite (on the
+RTL as landed, before the last four stimuli below were added):
+
+==============================  ===============  ===============
+file                            line             branch
+==============================  ===============  ===============
+``iv_gs_fifo.sv``               2 / 2            15 / 16
+``iv_gs_unit.sv``               76 / 76          157 / 162
+``iv_lane_dp.sv``               66 / 69          48 / 50
+``iv_frontend.sv``              81 / 81          47 / 48
+every other synthesized file    100%             100%
+total                           400 / 403 99.3%  475 / 484 98.1%
+==============================  ===============  ===============
+
+Four cover points were unhit in that run: the int16 scalar form of AXPY,
+GATHER and SCATTER (``c_cmd_*_int16_sf``) and a double-bit upset in the old
+destination word of a partial tail (``c_dbe_vd_tail``). The rejection test
+now pushes the three int16 scalar-form commands and the double-bit upset
+test poisons a partial tail's old destination word; the complete run with
+them is the one CI makes.
 
 Exclusions
 ----------
@@ -577,11 +586,28 @@ write queue (the top-level watchdog tests cover that); the scrubber's whole
 sweep period is the top-level tests' (its due times and address walk are
 proved).
 
+Mutation testing
+================
+
+``make mutants`` runs the mutation table ``tests/mutants/mutants.tsv``: 30
+deliberate test bugs, one-line faults on lines drawn once by
+``tests/mutants/draw.py`` (``shuf`` with the recorded seed 20261219 over the
+engine's statement lines, 15 from lines that look like control logic and 15
+from the rest; the draw's output is kept beside it). Each row names the file
+and line, the old and new text, whether the line is control logic (22 of the
+30 are), the test that runs against it and the result. ``tests/mutants/run.py``
+plants each fault in a copy of the tree under ``build/mutants/``, never in
+the product, and runs the row's test there. A kill is a failed cocotb test:
+an assertion, a model mismatch or the testbench's cycle watchdog; a build
+error, a crash or a wall-clock time-out is no kill, and a line that no
+longer matches its old text fails the run.
+
+Last run, over all 30 rows: 30 killed (8 by an assertion, 22 by a model
+mismatch or a watchdog), none waived.
+
 Not yet run
 ===========
 
-Mutation testing and the physical flow with gate-level simulation are
-later targets; none of them is part of ``make
-test`` yet. ``make coverage`` (above) is its own target, not part of ``make
-test``. ``make synth`` (synthesis and floorplan, slack,
-flops per unit, TMR copies) runs outside CI.
+``make synth`` (synthesis and floorplan, slack, flops per unit, TMR copies)
+and ``make pnr`` (layout and gate-level checks) run outside CI; ``make pnr``
+has run on sram_edac only, not on the engine.

@@ -595,6 +595,12 @@ async def test_rejections(dut):
              "GATHER scalar form"),
             (command(ivm.OP_SCATTER, vd=40, vs1=10, vs2=20, count=8, scalar=8, sf=1),
              ivm.ERR_ILLEGAL, "SCATTER scalar form"),
+            # The scalar form is illegal at either element width.
+            (command(ivm.OP_AXPY, sf=1, ew16=1, **base), ivm.ERR_ILLEGAL, "sf on AXPY, int16"),
+            (command(ivm.OP_GATHER, vd=40, vs1=10, vs2=20, count=8, scalar=8, sf=1, ew16=1),
+             ivm.ERR_ILLEGAL, "GATHER scalar form, int16"),
+            (command(ivm.OP_SCATTER, vd=40, vs1=10, vs2=20, count=8, scalar=8, sf=1, ew16=1),
+             ivm.ERR_ILLEGAL, "SCATTER scalar form, int16"),
             (command(ivm.OP_ADD, vd=505, vs1=10, vs2=20, count=64), ivm.ERR_RANGE, "tail = NREG"),
             (command(ivm.OP_ADD, vd=512, vs1=10, vs2=20, count=1), ivm.ERR_RANGE, "head = NREG"),
             (command(ivm.OP_ADD, vd=40, vs1=0x1FFF, vs2=20, count=1), ivm.ERR_RANGE, "head 8191"),
@@ -1106,9 +1112,17 @@ async def test_double_bit_upset_in_dot_operand(dut):
         await env.wait_until(lambda: env.model.chan[6].halted, 5_000, "abort")
         assert env.model.retirements[-1].written == 5
         await env.check_everything()
+        # A poisoned old destination word: the partial last register of vd
+        # (27 int8 elements, 3 lanes of register 263) is read for its merge.
+        env.flip_double(263, bits=(3, 41))
+        env.push_ops(5, command(ivm.OP_ADD, vd=260, vs1=270, vs2=280, count=27, tag=0x5A))
+        await env.wait_until(lambda: env.model.chan[5].halted, 5_000, "abort")
+        assert env.model.retirements[-1].err == ivm.ERR_UNCORRECTABLE
+        await env.check_everything()
         # Repair the words, resume both channels, run them again.
         await env.write(ivm.pool_addr(70), 0x70)
         await env.write(ivm.pool_addr(165), 0x165)
+        await env.write(ivm.pool_addr(263), 0x263)
         for chan in (4, 6):
             await env.write(ivm.chan_addr(chan, ivm.IRQ_STATUS), 0x7)
             await env.write(ivm.chan_addr(chan, ivm.CONTROL), ivm.CONTROL_RESUME)

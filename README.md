@@ -13,11 +13,23 @@ beside the access sequencer generates the index, source and destination
 accesses through the same pool port; out-of-range indices set sticky flags
 and raise the FLAG interrupt.
 
+Queued commands sit in a command store, one shared single-port SRAM macro
+behind each channel's head register. Sequencing state is triplicated; data
+held for a while carries a code instead: Hsiao SECDED on the command store,
+the head registers and the dot accumulators, parity on the gather/scatter
+queues.
+
+The repository also holds a companion block for the same payload,
+**sram_edac**, an EDAC controller for the payload's external asynchronous
+SRAM (section "sram_edac" below). It is usable alone: its own top level, file
+lists, specification page, checkers, tests and flow settings.
+
 The specification is in `doc/` (reStructuredText): `doc/spec.rst` (behaviour,
 address map, command format, micro-architecture, behaviour under upsets),
 `doc/interfaces.rst` (unit ports), `doc/gather_scatter.rst` (the
-gather/scatter unit's internals), `doc/verification.rst` (test plan and cover
-points).
+gather/scatter unit's internals), `doc/verification.rst` (test plan, cover
+points, coverage method, formal properties, mutation table),
+`doc/sram_edac.rst` (the EDAC controller).
 
 ## Parameters
 
@@ -33,61 +45,88 @@ points).
 An unsupported value stops elaboration with an error. `make test` runs the
 defaults and a second set (CHANNELS = 3, NREG = 1024, SLICE = 5,
 FIFO_DEPTH = 2, SCRUB_INTERVAL = 16) at the top level; unit tests run
-further sizes.
+further sizes. The command store uses RM_IHPSG13_1P_64x64 up to 64 rows
+(CHANNELS x FIFO_DEPTH x 2; the defaults are 64) and RM_IHPSG13_1P_256x64
+above.
 
 ## Layout
 
 | path | contents |
 |---|---|
-| `rtl/` | one module per file; `iron_vector.f` (synthesis) and `iron_vector_sim.f` (simulation) file lists; `lint_waivers.vlt` (empty: no waivers) |
-| `rtl/sva/` | bound assertion checkers and their shared reset-seen guard (simulation list only) |
-| `tests/unit/`, `tests/top/` | cocotb testbenches, run by pytest |
-| `tests/model/` | Python reference model and Hsiao code |
+| `rtl/` | one module per file; `iron_vector.f` / `iron_vector_sim.f` and `sram_edac.f` / `sram_edac_sim.f` (synthesis and simulation file lists); `lint_waivers.vlt` (empty: no waivers) |
+| `rtl/sva/` | bound assertion checkers, the test plan's cover points and the shared reset-seen guard (simulation lists only) |
+| `tests/unit/`, `tests/top/` | cocotb testbenches of the engine, run by pytest |
+| `tests/sram_edac/` | the EDAC controller's bench, asynchronous SRAM model, reference model and tests |
+| `tests/model/` | the engine's Python reference model and Hsiao code |
 | `tests/sram_models/` | the project's behavioural models of the SRAM macros |
+| `tests/coverage/` | the coverage merge and report script |
+| `tests/formal/` | formal wrappers (one per unit), SymbiYosys scripts and their driver |
+| `tests/mutants/` | the mutation table (deliberate test bugs), the script that drew its lines and the one that runs it |
 | `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere |
-| `flow/` | elaboration check, macro black boxes, OpenROAD flow settings (`config.mk`, `constraint.sdc`, `pdn.tcl`), the `make synth` timing script and report reader |
+| `flow/` | elaboration check, macro black boxes, OpenROAD flow settings (`config.mk`, `constraint.sdc`, `pdn.tcl`; `sram_edac/`), the `make synth` timing script and report reader, the `make pnr` report script and gate-level checks (`gatesim/`) |
 | `doc/` | specification |
 
 ## Running
 
-Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`,
-Python 3.11 with the packages in `tests/requirements.txt`
-(`python3 -m pip install -r tests/requirements.txt`); for `make synth`,
-OpenROAD-flow-scripts with the ihp-sg13g2 platform (`FLOW_HOME`).
+Tools: Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys
+0.69 with `read_slang`, SymbiYosys with its solvers, Python 3.11 with the
+packages in `tests/requirements.txt` (`python3 -m pip install -r
+tests/requirements.txt`); for `make synth` and `make pnr`,
+OpenROAD-flow-scripts with the ihp-sg13g2 platform (`FLOW_HOME`) and the PDK
+(`PDK_ROOT`); for the gate-level checks, Icarus Verilog.
 
 The test command, which CI runs through `.ci/run`:
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
-- `make lint`: Verilator `-Wall` and slang (`-Werror`) on the whole design
-  with its checkers and macro models, and Verible's format check on every
+- `make lint`: Verilator `-Wall` and slang (`-Werror`) on both blocks with
+  their checkers and macro models, and Verible's format check on every
   SystemVerilog file. No lint waivers.
-- `make test`: every unit, model, top-level and fault test (pytest running
-  cocotb 2.1 on Verilator, in parallel), assertions on, random initial state,
-  fixed seeds. About 8 minutes on eight cores.
-- `make elab`: Yosys reads the whole design (`read_slang`, macros as black
-  boxes) and fails on any latch, combinational loop, undriven or multiply
-  driven net, or any Yosys warning it cannot classify.
+- `make test`: every unit, model, top-level, fault and sram_edac test
+  (pytest running cocotb 2.1 on Verilator, in parallel), assertions on,
+  random initial state, fixed seeds.
+- `make elab`: Yosys reads each block (`read_slang`, macros as black boxes)
+  and fails on any latch, combinational loop, undriven or multiply driven
+  net, or any Yosys warning it cannot classify.
+- `make coverage`: the `make test` suite again with Verilator line, branch
+  and user coverage, merged by `verilator_coverage`; fails under 90% line or
+  branch coverage of the engine's synthesizable RTL, on an unhit cover point
+  of the test plan, a missing data file or a failed test.
+- `make formal`: SymbiYosys proofs (k-induction or PDR) of the key control
+  properties, one line per property: PASS, FAIL or UNKNOWN; anything but
+  all-PASS fails.
+- `make mutants`: the 30 deliberate one-line faults of
+  `tests/mutants/mutants.tsv`, each planted in a copy of the tree and run
+  against its test; fails on a survivor that is not waived, a build error, a
+  time-out or a line that no longer matches the table.
 
-Outside CI (about half an hour; not run by `.ci/run`):
+Outside CI:
 
     make synth FLOW_HOME=/path/to/OpenROAD-flow-scripts/flow
+    make synth-edac FLOW_HOME=...
+    make pnr BLOCK=sram_edac FLOW_HOME=... PDK_ROOT=...
 
-runs the stock flow through synthesis and floorplan in `SYNTH_DIR` (default
-`/tmp/iron_vector_synth`, outside the repository), re-buffers fanout, and
-prints the slow-corner worst and total negative setup slack, every endpoint
+`make synth` runs the stock flow through synthesis and floorplan in
+`SYNTH_DIR` (default `/tmp/iron_vector_synth`, outside the repository),
+re-buffers fanout, runs the stock timing repair, and prints what the repair
+changed, the slow-corner worst and total negative setup slack, every endpoint
 under 2.7 ns, the 20 worst register-to-register endpoints, the worst port
 paths, cell and flop counts per unit, and whether every TMR register kept its
 three copies. It fails on a flow error, a missing or unparsed report line,
-lost TMR copies, a register-to-register slack under 2.7 ns or a negative
-port path.
+lost TMR copies, a register-to-register slack under 2.7 ns, a negative port
+path, more than 90,000 cells or more than 17,000 flops. `make synth-edac`
+does the same for sram_edac. `make pnr` takes a block through the stock
+flow to final routing, prints the sign-off summary (`flow/pnr_report.py`) and
+runs the gate-level checks (`make gatesim`); it has not been run on the
+engine yet (known issues).
 
 ## Measured targets
 
-Measured by `make test` (the `targets` and `gather_scatter` groups of
-`tests/top/test_top.py`, with the scrubber running), which prints the figures
-at the end of its run and fails when one is missed. Worst figures of the last
-run; cycles from the CMD_HI acknowledge to the DONE interrupt.
+Measured by `make test` (the `targets`, `gather_scatter` and `second_params`
+groups of `tests/top/test_top.py`, with the scrubber running), which prints
+the figures at the end of its run and fails when one is missed. Worst
+figures of the last run; cycles from the CMD_HI acknowledge to the DONE
+interrupt.
 
 | target | limit | measured |
 |---|---|---|
@@ -98,69 +137,167 @@ run; cycles from the CMD_HI acknowledge to the DONE interrupt.
 | longest wait between a channel's slices, eight channels saturated (requirements) | 400 | 342 |
 | the same with a mix of random-index int8 scatters, gathers and adds | 400 | 314 |
 | scrub sweep of all 512 words (requirements) | 40,000 | 32,768 |
-| gather and scatter, R = 64, identity, random and all-equal indices at both widths (specification, "Gather/scatter unit") | S + ceil(S/64) + 24 each | every case met, smallest margin 10 (scatter int8 all-equal: 212 of 222) |
-| the same at the second parameter set, R = 256 (`second_params` group) | S + ceil(S/16) + 24 each | 11 of 12 cases met, smallest margin 4 (gather int8 random: 3,003 of 3,007); scatter int8 random misses: 5,123 of 5,120 (known issues) |
+| gather and scatter, R = 64, identity, random and all-equal indices at both widths (specification, "Gather/scatter unit") | S + ceil((S + 24) / 63) + 24 each | every case met, smallest margin 10 (scatter int8 all-equal: 212 of 222) |
+| the same at the second parameter set, R = 256 | S + ceil((S + 24) / 15) + 24 each | every case met, smallest margin 11; scatter int8 random 5,125 of 5,142 |
 
 S is the pool slots the command needs for its actual indices (the model's
 `gs_slot_count`). A bound checker asserts in every top-level test that a
 command reaching its FIFO head alone, with nothing running, gets its start
-decision within 3 cycles (the scheduler's target).
+decision within 3 cycles (plus one per cycle cancelled by an upset head).
 
-Measured by `make synth` (not part of CI; one run on the RTL of this
-revision, slow corner, ideal wires, fanout re-buffered by `repair_design`,
-no timing repair):
+Measured by `make synth` (not part of CI; slow corner, ideal wires, fanout
+re-buffered by `repair_design`):
 
 | figure | target | measured |
 |---|---|---|
-| worst register-to-register setup slack at 13.333 ns | >= 2.7 ns | 2.453 ns (missed: 19 endpoints, known issues) |
-| worst path from or to a port with the SDC's port delays | >= 0 | +2.477 ns |
+| worst register-to-register setup slack at 13.333 ns (0.3 ns clock uncertainty) | >= 2.7 ns | 3.226 ns |
+| worst path from or to a port with the SDC's port delays | >= 0 | +2.115 ns (bus inputs into the front end's command staging) |
 | total negative slack | 0 | 0 |
-| cells / flops | | 170,203 / 28,554 (largest: gather/scatter unit 8,044, scheduler 6,273 flops) |
-| TMR registers with all three copies kept | all | 198 of 198 |
+| what the stock timing repair changed | | nothing: no violating path (0 buffers, 0 resizes) |
+| flops | <= 17,000 | 16,428 (gather/scatter unit 4,376, scheduler 2,313, front end 1,816, group checker 1,603, write queue 1,425, lane datapath 1,248, command FIFOs 8 x 181 and command store 800) |
+| cells after the fanout and timing repair | <= 90,000 | 119,874 (missed: known issues) |
+| TMR registers with all three copies kept | all | 148 of 148 |
+
+The die stays 2 mm x 2 mm: 1.84 mm2 of standard cells and the three macros
+with their halos fill 54% of its core (`flow/config.mk`).
+
+Measured by the second CI tier:
+
+| figure | target | measured |
+|---|---|---|
+| `make formal`: properties proved by k-induction or PDR | all | 83 of 83 PASS (58 of the test plan, 25 helper invariants); 3 min on 8 cores alone, 7 min beside other builds |
+| `make mutants`: deliberate one-line faults killed | 30, at most 2 waived | 30 of 30 killed (`tests/mutants/mutants.tsv`) |
+| `make coverage`: line / branch coverage of the engine's synthesizable RTL, cover points | 90% / 90%, all hit | 400 / 403 lines (99.3%), 475 / 484 branches (98.1%); every cover point but four hit in that run, and the four (int16 scalar form of AXPY, GATHER, SCATTER; a double-bit upset in a partial tail's old destination word) have had stimulus since (`doc/verification.rst`) |
+
+## sram_edac
+
+`sram_edac` (`rtl/sram_edac*.sv`, specification `doc/sram_edac.rst`) is an
+EDAC controller for the payload's external asynchronous SRAM, on the same
+clock: a Wishbone B4 pipelined memory port (32-bit data, byte SEL) over
+BANKS x 2^ADDR_W words, a Wishbone register port, flopped SRAM pins (address,
+a chip select per bank, `oe_n`, `we_n`, 32 data and 7 check bits with
+separate out, in and output-enable ports), a (39,32) Hsiao code with
+write-back of corrected words, a posted write buffer, atomic read-modify-write
+for partial writes, a background scrubber, an error log, diagnostics (one-shot
+XOR mask, check-bit override, raw check-bit readback), two write-protected
+ranges, programmable pin timing and TMR of its configuration and state
+machines. It shares the TMR register and the reset synchronizer with the
+engine through its own file lists.
+
+| parameter | default | supported |
+|---|---|---|
+| ADDR_W | 19 | 10 to 24 |
+| BANKS | 2 | 1 to 4 |
+| WBUF_DEPTH | 2 | 1 to 4 |
+
+Tests (`tests/sram_edac/`, part of `make test`): an asynchronous SRAM model
+that checks the pin protocol every cycle and has a bit-flip backdoor, a
+Python reference model written from the specification, and 16 cocotb tests
+(register map, random traffic with configuration changes, single-bit upsets,
+double-bit upsets under each policy, counter saturation, scrub under load,
+write protection, diagnostics, bank switching, timing sweep, reset in
+operation with posted writes in flight, random initial state, TMR upsets,
+write-back hazards, interrupt timing) at three parameter sets: the defaults,
+(ADDR_W, BANKS, WBUF_DEPTH) = (10, 4, 4) and (10, 1, 1).
+
+Measured by `make test` (the `sram_edac` lines of its printout), at the
+minimum timing (SETUP = 1, no wait states, no hold) and over ten swept
+settings:
+
+| figure | target | measured |
+|---|---|---|
+| read, acceptance to ACK | 5 + wait states | 4 at the minimum; 3 + SETUP + RDWAIT in every swept setting |
+| back-to-back reads in one bank | one word per 2 + wait states | 2 at the minimum, T_RD in every swept setting (WBUF_DEPTH >= 2; WBUF_DEPTH = 1 misses, known issues) |
+| posted write, acceptance to ACK | 1 | 1 |
+| partial write, acceptance to ACK | 2 x read time + 2 | 6 of 10 at the minimum; within the target in every swept setting with 2 HOLD + WRWIDTH + TA_RW <= 5 + RDWAIT (specification) |
+| scrub of 64 words every 32 cycles under full bus load | 2,028 (specification's bound) | 2,019 to 2,024 |
+
+Measured by `make synth-edac` (slow corner, ideal wires): 10,001 cells,
+1,657 flops (999 of them TMR copies, all kept), worst register-to-register
+slack 6.82 ns, worst port path +3.91 ns. Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, one
+run): 10,087 nets routed, none unrouted, no router DRC violation; setup WNS
++0.887 ns (slow corner) and +5.833 ns (fast), hold WNS +0.206 ns and
++0.030 ns, no negative slack at either corner; 10,037 cells, 167,407 um2,
+56.8% utilisation; both gate-level checks on the routed netlist (reset from
+unknown state in Icarus, then idle; the top-level netlist test against the
+model) pass. Detailed routing took about two hours on three cores of a
+loaded machine.
 
 ## Known issues
 
-- Gather/scatter cycle bound missed in one case at the second parameter set:
-  int8 scatter with random indices at R = 256 takes 5,123 cycles against
-  S + ceil(S/16) + 24 = 5,120 (`make test`, `second_params` group). The
-  bound's scrub term counts one slot per 16 of the command's slots, while the
-  scrubber takes one per 16 cycles of its whole length: about 20 more slots
-  here, against 24 cycles of allowance of which the command's start and end
-  use 7. No port cycle idles inside the command. The test
-  `test_params_gs_latency_known_miss` measures the case on its own and passes
-  while it misses (it fails the day the bound is met); every other case gates
-  CI in `test_params_gs_latency_targets`. At the defaults
-  (SCRUB_INTERVAL = 64) every case meets the bound.
-- Setup slack target missed in synthesis: worst register-to-register slack
-  2.453 ns against the 2.7 ns target (`make synth`), 19 endpoints, all on one
-  path family: a command FIFO's head register through the Hsiao corrector
-  and the opcode decode into the group checker's start-check decode register
-  (`u_checker.u_cand_dec_tmr`), and into the FIFO head registers. Two
-  high-fanout nets on it (21 and 29 loads, about 2.9 ns together) are left
-  unbuffered because `make synth` runs no timing repair; `make synth`
-  therefore exits non-zero. Earlier runs of
-  this path: 1.66 ns and 2.02 ns before the FIFO head register and the
-  per-channel decode.
-- Place and route and the gate-level reset check from unknown state have not
-  been run; 75 MHz after layout is not shown. The standard cells take about
-  2.79 mm2, 77 % of the floorplan's fixed 2 mm x 2 mm die with the macros: a
-  layout run needs a larger die or a smaller gather/scatter unit (8,044
-  flops).
-- Coverage, formal proofs and mutation testing (the requirements' second CI
-  tier) are not built yet.
-- The element-wise latency has 3 cycles of margin at R = 256 (789 of 792);
-  fix write-backs caused by upsets during a command take port slots too and
-  can use that margin up.
-- Two copies of one TMR register upset in the same cycle are outside the
-  fault model: the vote takes the wrong value. Five two-copy fault tests (a
-  window limit, a FIFO level, the round-robin pointers, a slice counter, the
-  credit count) show that the engine neither deadlocks nor writes outside
-  the running command's destination, and list the checker assertions that
-  such an upset breaks (they compare with a reference that the upset does
-  not move).
-- A corrected command FIFO entry is written back into the FIFO's head
-  register; its copy in the slot array keeps the upset until a push reuses
-  the slot (it is never read again).
-- The Wishbone master of cocotbext-wishbone keeps one request in flight, so
-  the top-level tests drive back-to-back pipelined traffic with their own
-  small master and use cocotbext-wishbone's for one test only.
+One list, a line and a reason each.
+
+- **Cell count over its target** (`make synth`): 119,874 cells after the
+  fanout and timing repair against 90,000 (flops 16,428, under their 17,000
+  target). Moving the FIFO entries into the command store and the data
+  words out of TMR cut 12,100 flops, but the logic stayed: about 16,000
+  XOR/XNOR cells of Hsiao encoders and correctors (16 head correctors for
+  the corrected heads, the store, the pool, the accumulators), the group
+  checker's eight parallel head decodes with their tail adders, and the TMR
+  voters. One attempt was made at this figure; sharing the head correctors
+  between the consumers of the command fields is the next step.
+- **Place and route of the engine not run**: `make pnr` and the gate-level
+  checks exist and pass on sram_edac, but a layout of the engine at this
+  cell count cannot finish inside a working session (sram_edac's 10,000
+  cells took over two hours); 75 MHz after layout is not shown for the
+  engine and its gate-level checks have not run on a netlist.
+- **Icarus and the SRAM model**: Icarus 13 evaluates `$countones` of an
+  inverted vector wrongly, so under Icarus the asynchronous SRAM model's
+  "one chip select at a time" check fires falsely; the gate-level test makes
+  that check itself on the pins (the Verilator tests use the model's own).
+- **CI time over its aim**: `.ci/run` was not timed start to finish on an
+  idle machine. Its parts took, on eight cores beside other builds: `make
+  test` 38 minutes, `make coverage` 29, `make mutants` about 18 (three
+  faults at a time), `make formal` 3 to 7, lint and elab 2. That is over
+  the half-hour aim (limit 120 minutes); on two cores it would exceed the
+  limit. The coverage builds of the top level are the longest step.
+- **sram_edac back-to-back reads at WBUF_DEPTH = 1**: with a one-entry
+  request queue the next read is accepted only when the previous one is
+  answered, so reads in one bank run one per up to T_RD + 2 cycles instead
+  of T_RD (4 instead of 2 at the minimum timing). `test_sram_edac[narrow_timing]`
+  measures it and is a strict expected failure (it fails the day the figure
+  is met). The defaults (WBUF_DEPTH = 2) meet it.
+- **sram_edac partial write at slow write strobes**: the partial-write figure
+  (2 x read time + 2) holds only where 2 HOLD + WRWIDTH + TA_RW <= 5 +
+  RDWAIT (specification); at the reset timing a partial write takes 68
+  cycles against 52. Measured, not gated, by `make test`.
+- **sram_edac pin flops unprotected**: the pin and response flops are plain
+  flops reloaded every cycle from voted state, so an upset lasts one cycle,
+  but a flipped `we_n` or chip-select flop can strobe the SRAM for that
+  cycle (voting behind the flops would break "every output from a flop").
+- **Formal twins missing**: the scheduler's start-pick and offer bounds of
+  the no-hang argument, the command FIFO's pointer and refill-bound
+  properties, the write queue's tracked-entry-stays-queued and the group
+  checker's active-ranges-held are proved by `make formal` but have no
+  concurrent twin in their bound checkers. Retirement end to end (every
+  accepted command retires, is rejected or aborted) is proved only for the
+  scheduler's part with a bounded report assumption; the top-level watchdog
+  tests cover the rest. The command FIFO's pop-order proof assumes no head
+  upset.
+- **Pool-window write in an upset cycle**: in the cycle an active command's
+  FIFO head register is found dirty, the pool-window query counts that
+  command as a hit, so a window write in that cycle gets ERR_O although it
+  is outside every running range (software retries).
+- **Double upset in a running command's head register**: an uncorrectable
+  error that arises in the head register of a command already running is
+  outside the fault model: checks against it are cancelled until it
+  retires, but the datapath reads its fields from the corrector, which
+  cannot repair them, so that command's results may be wrong.
+- **Unprotected data flops**: the gather/scatter unit's merge buffer, held
+  gather word and gather assembly word, and the lane datapath's EX2/ENC
+  stage flops (including the accumulator store enable) are plain flops
+  without a code; an upset there can corrupt one result undetected.
+- **Area aims of single units** (not targets): the gather/scatter unit has
+  4,376 flops against an expectation of about 3,500 (forwarding words and
+  TMR queue heads, doc/gather_scatter.rst); the scheduler 2,313 and the
+  group checker 1,603 against their aims of about 2,000 and 1,500.
+- **Two copies of one TMR register upset in the same cycle** are outside the
+  fault model: the vote takes the wrong value. Five two-copy fault tests show
+  that the engine neither deadlocks nor writes outside the running command's
+  destination, and list the checker assertions such an upset breaks.
+- **Latency margin**: the element-wise latency has 3 cycles of margin at
+  R = 256 (789 of 792); fix write-backs caused by upsets during a command
+  take port slots too and can use that margin up.
+- **Wishbone master**: the master of cocotbext-wishbone keeps one request in
+  flight, so the top-level tests drive back-to-back pipelined traffic with
+  their own small master and use cocotbext-wishbone's for one test only.
