@@ -145,8 +145,9 @@ S is the pool slots the command needs for its actual indices (the model's
 command reaching its FIFO head alone, with nothing running, gets its start
 decision within 3 cycles (plus one per cycle cancelled by an upset head).
 
-Measured by `make synth` (not part of CI; slow corner, ideal wires, fanout
-re-buffered by `repair_design`):
+Measured by `make synth` (not part of CI; one run on the RTL of this
+revision, slow corner, ideal wires, fanout re-buffered by `repair_design`,
+then the stock `repair_timing`):
 
 | figure | target | measured |
 |---|---|---|
