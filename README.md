@@ -235,8 +235,10 @@ One list, a line and a reason each.
   XOR/XNOR cells of Hsiao encoders and correctors (16 head correctors for
   the corrected heads, the store, the pool, the accumulators), the group
   checker's eight parallel head decodes with their tail adders, and the TMR
-  voters. One attempt was made at this figure; sharing the head correctors
-  between the consumers of the command fields is the next step.
+  voters. Two attempts were made: the storage rework above (best figure,
+  119,874), and mapping with abc's area script (`ABC_AREA`), which gave more
+  cells (136,493 before the repair) and was not kept. Sharing the head
+  correctors between the consumers of the command fields is the next step.
 - **Place and route of the engine not run**: `make pnr` and the gate-level
   checks exist and pass on sram_edac, but a layout of the engine at this
   cell count cannot finish inside a working session (sram_edac's 10,000
