@@ -248,12 +248,12 @@ One list, a line and a reason each.
   inverted vector wrongly, so under Icarus the asynchronous SRAM model's
   "one chip select at a time" check fires falsely; the gate-level test makes
   that check itself on the pins (the Verilator tests use the model's own).
-- **CI time over its aim**: `.ci/run` was not timed start to finish on an
-  idle machine. Its parts took, on eight cores beside other builds: `make
-  test` 38 minutes, `make coverage` 29, `make mutants` about 18 (three
-  faults at a time), `make formal` 3 to 7, lint and elab 2. That is over
-  the half-hour aim (limit 120 minutes); on two cores it would exceed the
-  limit. The coverage builds of the top level are the longest step.
+- **CI time over its aim**: `.ci/run` on a clean clone, eight cores, beside
+  one other build for part of the time: lint 1.5 minutes, `make test` 24,
+  elab 1, `make coverage` 12, `make formal` 5; `make mutants` (four faults
+  at a time) did not finish before the figures were written, and took about
+  18 minutes in an earlier run. About an hour in all against the half-hour
+  aim (limit 120 minutes); on two cores it would exceed the limit.
 - **sram_edac back-to-back reads at WBUF_DEPTH = 1**: with a one-entry
   request queue the next read is accepted only when the previous one is
   answered, so reads in one bank run one per up to T_RD + 2 cycles instead
