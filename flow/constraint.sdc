@@ -26,8 +26,18 @@ set_clock_uncertainty -hold 0.1 [get_clocks $clk_name]
 
 set non_clock_inputs [all_inputs -no_clocks]
 
-set_input_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name $non_clock_inputs
-set_output_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_outputs]
+# The budgets above are maximum delays, for setup. Hold needs the minimum:
+# the master's clock-to-output and wiring have no stated minimum, so inputs
+# may change at the edge itself (0 ns). Outputs must stay until the receiving
+# flop's hold time has passed: the largest hold time of any SG13G2 flop at
+# either corner is 0.315 ns (slow corner), so -0.35 ns.
+set clk_io_min_in 0.0
+set clk_io_min_out -0.35
+
+set_input_delay -max [expr {$clk_period * $clk_io_pct}] -clock $clk_name $non_clock_inputs
+set_input_delay -min $clk_io_min_in -clock $clk_name $non_clock_inputs
+set_output_delay -max [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_outputs]
+set_output_delay -min $clk_io_min_out -clock $clk_name [all_outputs]
 
 # Inputs arrive from a strong buffer and outputs drive a few gate inputs, the
 # same drive and load the platform gives abc, so port slews and loads are

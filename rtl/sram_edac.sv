@@ -68,6 +68,17 @@ module sram_edac
       .rst_sync_no(rst_sync_n)
   );
 
+  // A second synchronizer of the same reset, used only as a level: the SRAM
+  // address, chip-select and data pins are cleared by it at a clock edge,
+  // after the strobes have risen on the asynchronous reset.
+  logic pin_rst_sync_n;
+
+  iv_reset_sync u_pin_reset_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_sync_no(pin_rst_sync_n)
+  );
+
   timing_t                  regs_seq_timing;
   ctrl_t                    regs_seq_ctrl;
   diag_cfg_t                regs_seq_diag;
@@ -217,6 +228,7 @@ module sram_edac
   ) u_seq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
+      .pin_rst_ni            (pin_rst_sync_n),
       .regs_seq_timing_i     (regs_seq_timing),
       .regs_seq_ctrl_i       (regs_seq_ctrl),
       .regs_seq_diag_i       (regs_seq_diag),

@@ -11,6 +11,9 @@ module sram_edac_seq
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    // The same synchronized reset as a level, for the pins cleared by it at a
+    // clock edge (a separate synchronizer: never used as an asynchronous reset)
+    input  logic                     pin_rst_ni,
     // Configuration and the diagnostics it arms
     input  timing_t                  regs_seq_timing_i,
     input  ctrl_t                    regs_seq_ctrl_i,
@@ -63,20 +66,21 @@ module sram_edac_seq
   // ---------------------------------------------------------------------------
   typedef struct packed {
     seq_phase_e          phase;
-    logic [3:0]          count;       // cycles left in the phase, minus one
-    timing_t             timing;      // snapshot taken when the operation starts
+    logic [3:0]          count;        // cycles left in the phase, minus one
+    timing_t             timing;       // snapshot taken when the operation starts
     op_kind_e            kind;
-    logic                wb_mode;     // running a bus read's write-back
-    logic                parked;      // operation register holds an op not yet begun
-    logic                write_part;  // write half of a read-modify-write or scrub
+    logic                wb_mode;      // running a bus read's write-back
+    logic                parked;       // operation register holds an op not yet begun
+    logic                write_part;   // write half of a read-modify-write or scrub
     logic [MemAddrW-1:0] addr;
     logic [SlotW-1:0]    slot;
     logic [3:0]          sel;
-    logic [BankW-1:0]    last_bank;   // bank of the last strobe
-    logic                last_read;   // the last strobe was a read
-    logic [2:0]          quiet;       // idle cycles since the last operation
-    logic                wb_pending;  // write-back asked for, not yet begun
-    logic                dec_valid;   // a bus read is decoded this cycle
+    logic [BankW-1:0]    last_bank;    // bank of the last strobe
+    logic                last_read;    // the last strobe was a read
+    logic [2:0]          quiet;        // idle cycles since the last operation
+    logic                wb_pending;   // write-back asked for, not yet begun
+    logic                scrub_yield;  // the last operation begun was a scrub read
+    logic                dec_valid;    // a bus read is decoded this cycle
     logic [MemAddrW-1:0] dec_addr;
     logic [SlotW-1:0]    dec_slot;
   } seq_state_t;
@@ -96,6 +100,7 @@ module sram_edac_seq
       last_read: 1'b0,
       quiet: QuietMax,
       wb_pending: 1'b0,
+      scrub_yield: 1'b0,
       dec_valid: 1'b0,
       dec_addr: '0,
       dec_slot: '0
@@ -397,8 +402,12 @@ module sram_edac_seq
         start_op = 1'b1;
         start_bank = seq_state_q.addr[MemAddrW-1:ADDR_W];
         start_write = (seq_state_q.kind == OP_WRITE);
-      end else if (scrub_seq_req_i) begin
+      end else if (scrub_seq_req_i && !(seq_state_q.scrub_yield && mem_seq_head_valid_i)) begin
+        // A scrub read never follows a scrub read while a bus request waits:
+        // at an interval shorter than a scrub operation a read is due at
+        // every boundary, and the queue head would never be taken.
         grant = 1'b1;
+        seq_state_d.scrub_yield = 1'b1;
         seq_state_d.kind = OP_SCRUB;
         seq_state_d.addr = scrub_seq_addr_i;
         seq_state_d.sel = '0;
@@ -407,6 +416,7 @@ module sram_edac_seq
         start_write = 1'b0;
       end else if (mem_seq_head_valid_i) begin
         pop = 1'b1;
+        seq_state_d.scrub_yield = 1'b0;
         seq_state_d.addr = mem_seq_head_addr_i;
         seq_state_d.sel = mem_seq_head_sel_i;
         seq_state_d.slot = mem_seq_head_slot_i;
@@ -432,6 +442,7 @@ module sram_edac_seq
       end else begin
         seq_state_d.phase = PH_IDLE;
         seq_state_d.count = '0;
+        seq_state_d.scrub_yield = 1'b0;
       end
     end
 
@@ -483,35 +494,41 @@ module sram_edac_seq
 
   // ---------------------------------------------------------------------------
   // Pins: a registered decode of the next state, so each pin flop shows the
-  // phase of its own cycle
+  // phase of its own cycle. Reset ends a write as an operation does: the
+  // strobes and output enables are on the asynchronous reset and rise at
+  // once; address, chip selects and data are cleared at the next clock edge
+  // while reset is held, so they never change in the instant a strobe rises.
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [BANKS-1:0]  ce_n;
-    logic              oe_n;
-    logic              we_n;
     logic [DataW-1:0]  dq;
-    logic              dq_oe;
     logic [CheckW-1:0] cb;
-    logic              cb_oe;
-  } pins_t;
+  } pins_held_t;
 
-  localparam pins_t PinsReset = '{
-      addr: '0,
-      ce_n: '1,
+  typedef struct packed {
+    logic oe_n;
+    logic we_n;
+    logic dq_oe;
+    logic cb_oe;
+  } pins_strobe_t;
+
+  localparam pins_held_t PinsHeldReset = '{addr: '0, ce_n: '1, dq: '0, cb: '0};
+
+  localparam pins_strobe_t PinsStrobeReset = '{
       oe_n: 1'b1,
       we_n: 1'b1,
-      dq: '0,
       dq_oe: 1'b0,
-      cb: '0,
       cb_oe: 1'b0
   };
 
-  pins_t                pins_q;
-  pins_t                pins_d;
-  logic                 next_write;
-  logic  [MemAddrW-1:0] next_addr;
-  logic  [   CodeW-1:0] next_cw;
+  pins_held_t                  pins_held_q;
+  pins_held_t                  pins_held_d;
+  pins_strobe_t                pins_strobe_q;
+  pins_strobe_t                pins_strobe_d;
+  logic                        next_write;
+  logic         [MemAddrW-1:0] next_addr;
+  logic         [   CodeW-1:0] next_cw;
 
   assign next_write = seq_state_d.wb_mode || (seq_state_d.kind == OP_WRITE) ||
       (((seq_state_d.kind == OP_RMW) || (seq_state_d.kind == OP_SCRUB)) && seq_state_d.write_part);
@@ -519,42 +536,52 @@ module sram_edac_seq
   assign next_cw = seq_state_d.wb_mode ? wb_cw_d : op_cw_d;
 
   always_comb begin
-    pins_d = PinsReset;
-    pins_d.addr = pins_q.addr;
+    pins_held_d = PinsHeldReset;
+    pins_held_d.addr = pins_held_q.addr;
+    pins_strobe_d = PinsStrobeReset;
     if ((seq_state_d.phase == PH_SETUP) || (seq_state_d.phase == PH_STROBE) ||
         (seq_state_d.phase == PH_HOLD) || (seq_state_d.phase == PH_MERGE)) begin
-      pins_d.addr = next_addr[ADDR_W-1:0];
+      pins_held_d.addr = next_addr[ADDR_W-1:0];
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        pins_d.ce_n[bank] = (next_addr[MemAddrW-1:ADDR_W] != BankW'(bank));
+        pins_held_d.ce_n[bank] = (next_addr[MemAddrW-1:ADDR_W] != BankW'(bank));
       end
       if (next_write && (seq_state_d.phase != PH_MERGE)) begin
-        pins_d.dq = next_cw[DataW-1:0];
-        pins_d.cb = next_cw[CodeW-1:DataW];
-        pins_d.dq_oe = 1'b1;
-        pins_d.cb_oe = 1'b1;
+        pins_held_d.dq = next_cw[DataW-1:0];
+        pins_held_d.cb = next_cw[CodeW-1:DataW];
+        pins_strobe_d.dq_oe = 1'b1;
+        pins_strobe_d.cb_oe = 1'b1;
       end
       if (seq_state_d.phase == PH_STROBE) begin
-        pins_d.oe_n = next_write;
-        pins_d.we_n = !next_write;
+        pins_strobe_d.oe_n = next_write;
+        pins_strobe_d.we_n = !next_write;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pins_q <= PinsReset;
+      pins_strobe_q <= PinsStrobeReset;
     end else begin
-      pins_q <= pins_d;
+      pins_strobe_q <= pins_strobe_d;
     end
   end
 
-  assign sram_addr_o  = pins_q.addr;
-  assign sram_ce_n_o  = pins_q.ce_n;
-  assign sram_oe_n_o  = pins_q.oe_n;
-  assign sram_we_n_o  = pins_q.we_n;
-  assign sram_dq_o    = pins_q.dq;
-  assign sram_dq_oe_o = pins_q.dq_oe;
-  assign sram_cb_o    = pins_q.cb;
-  assign sram_cb_oe_o = pins_q.cb_oe;
+  // Cleared at a clock edge while reset is held: the strobes are already high.
+  always_ff @(posedge clk_i) begin
+    if (!pin_rst_ni) begin
+      pins_held_q <= PinsHeldReset;
+    end else begin
+      pins_held_q <= pins_held_d;
+    end
+  end
+
+  assign sram_addr_o  = pins_held_q.addr;
+  assign sram_ce_n_o  = pins_held_q.ce_n;
+  assign sram_oe_n_o  = pins_strobe_q.oe_n;
+  assign sram_we_n_o  = pins_strobe_q.we_n;
+  assign sram_dq_o    = pins_held_q.dq;
+  assign sram_dq_oe_o = pins_strobe_q.dq_oe;
+  assign sram_cb_o    = pins_held_q.cb;
+  assign sram_cb_oe_o = pins_strobe_q.cb_oe;
 
 endmodule

@@ -38,10 +38,29 @@ set bus_inputs [get_ports {rst_ni mem_cyc_i mem_stb_i mem_we_i mem_adr_i[*] mem_
 set bus_outputs [get_ports {mem_dat_o[*] mem_ack_o mem_err_o mem_stall_o \
   reg_dat_o[*] reg_ack_o reg_err_o reg_stall_o irq_corr_o irq_uncorr_o}]
 
-set_input_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name $bus_inputs
-set_output_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name $bus_outputs
-set_input_delay [expr {$clk_period * $clk_pad_pct}] -clock $clk_name $sram_inputs
-set_output_delay [expr {$clk_period * $clk_pad_pct}] -clock $clk_name $sram_outputs
+# The budgets above are maximum delays, for setup. Hold needs the minimum.
+# Bus inputs: the masters' clock-to-output and wiring have no stated
+# minimum, so they may change at the edge itself (0 ns). Bus outputs must
+# stay until the receiving flop's hold time has passed: the largest hold
+# time of any SG13G2 flop at either corner is 0.315 ns (slow corner), so
+# -0.35 ns. SRAM inputs: the pads' and traces' minimum delay is not known,
+# so 0 ns (the data is captured at the edge that ends oe_n's low phase, and
+# the SRAM keeps driving past it). SRAM outputs: the SRAM has no clock, its
+# hold times are counted in whole cycles by TIMING, so the pins need only
+# change after the edge (0 ns).
+set clk_io_min_in 0.0
+set clk_io_min_out -0.35
+set clk_pad_min_in 0.0
+set clk_pad_min_out 0.0
+
+set_input_delay -max [expr {$clk_period * $clk_io_pct}] -clock $clk_name $bus_inputs
+set_input_delay -min $clk_io_min_in -clock $clk_name $bus_inputs
+set_output_delay -max [expr {$clk_period * $clk_io_pct}] -clock $clk_name $bus_outputs
+set_output_delay -min $clk_io_min_out -clock $clk_name $bus_outputs
+set_input_delay -max [expr {$clk_period * $clk_pad_pct}] -clock $clk_name $sram_inputs
+set_input_delay -min $clk_pad_min_in -clock $clk_name $sram_inputs
+set_output_delay -max [expr {$clk_period * $clk_pad_pct}] -clock $clk_name $sram_outputs
+set_output_delay -min $clk_pad_min_out -clock $clk_name $sram_outputs
 
 # Inputs arrive from a strong buffer and outputs drive a few gate inputs, the
 # same drive and load the platform gives abc, so port slews and loads are
