@@ -1,8 +1,8 @@
 // Behavioural asynchronous SRAM for the sram_edac tests: BANKS chips of 39-bit
 // words in one array indexed by bank, cycle-level protocol checks against the
-// limits the bench drives, and a backdoor array (mem_q, tag_q) for the tests.
-// Banks wider than MODEL_W address bits fold onto 2**MODEL_W words, with a tag
-// per word that flags a read of a word stored under another address.
+// limits the bench drives, an event-driven check of the instant a strobe rises,
+// and a backdoor array (mem_q, tag_q) for the tests. Banks wider than MODEL_W
+// address bits fold onto 2**MODEL_W words, tagged per word against aliasing.
 module sram_async_model #(
     parameter int unsigned ADDR_W  = 19,
     parameter int unsigned BANKS   = 2,
@@ -65,6 +65,7 @@ module sram_async_model #(
   localparam int unsigned VAlias = 12;
   localparam int unsigned VDriveNoCe = 13;
   localparam int unsigned VDriveWindow = 14;
+  localparam int unsigned VStrobeRace = 15;
 
   // Backdoor: the tests read and write these arrays directly
   logic [      38:0] mem_q             [Words];
@@ -132,10 +133,88 @@ module sram_async_model #(
   assign sram_drive_o = rd_ce_any && !pin_oe_n_i;
   assign sram_dq_o = rd_valid ? mem_q[rd_index][31:0] : 32'hDEAD_BEEF ^ 32'(pin_addr_i);
   assign sram_cb_o = rd_valid ? mem_q[rd_index][38:32] : 7'h2A;
-  assign violations_o = violations_q;
-  assign violation_kinds_o = kinds_q;
   assign pin_writes_o = writes_q;
   assign pin_reads_o = reads_q;
+
+  // The instant a strobe rises: the SRAM ends the access (and latches a write)
+  // at that edge, so the address, the chip selects and the data and check bits
+  // (while driven) must not change in the same instant, at a clock edge or at an
+  // asynchronous reset between edges. Event-driven: each instant is judged when
+  // the next begins, on the pins before it and after it, so glitches inside it
+  // do not count. At HOLD = 0 the address, chip select and data change at the
+  // clock edge at which the strobe rises; a rise between edges is a reset, and
+  // never excused. Armed once the checks have been enabled (after power-up).
+  typedef struct packed {
+    logic              clk;
+    logic              oe_n;
+    logic              we_n;
+    logic              dq_oe;
+    logic              cb_oe;
+    logic [ADDR_W-1:0] addr;
+    logic [BANKS-1:0]  ce_n;
+    logic [31:0]       dq;
+    logic [6:0]        cb;
+  } pin_snap_t;
+
+  function automatic logic strobe_race(input pin_snap_t prior, input pin_snap_t later,
+                                       input logic [2:0] hold);
+    logic rise;
+    logic moved;
+    logic clock_edge;
+    rise = (!prior.we_n && later.we_n) || (!prior.oe_n && later.oe_n);
+    moved = (prior.addr != later.addr) || (prior.ce_n != later.ce_n) ||
+        ((prior.dq_oe || later.dq_oe) && prior.dq != later.dq) ||
+        ((prior.cb_oe || later.cb_oe) && prior.cb != later.cb);
+    clock_edge = !prior.clk && later.clk;
+    return rise && moved && !(clock_edge && hold == 0);
+  endfunction
+
+  pin_snap_t         snap_now;
+  pin_snap_t         snap_before;  // the pins before the instant being watched
+  pin_snap_t         snap_last;  // the pins as last seen in it
+  logic        [2:0] snap_hold;
+  realtime           snap_time;
+  logic              race_armed;
+  int unsigned       races;
+  int unsigned       races_base_q;
+
+  assign snap_now = {
+    clk_i,
+    pin_oe_n_i,
+    pin_we_n_i,
+    pin_dq_oe_i,
+    pin_cb_oe_i,
+    pin_addr_i,
+    pin_ce_n_i,
+    pin_dq_i,
+    pin_cb_i
+  };
+
+  initial begin
+    race_armed = 1'b0;
+    races = 0;
+    snap_time = 0.0;
+  end
+
+  always @(snap_now) begin
+    if ($realtime != snap_time) begin
+      if (race_armed && strobe_race(snap_before, snap_last, snap_hold)) begin
+        races = races + 1;
+        if (races <= 20) begin
+          $display("sram_async_model: address, chip select or data changed as a strobe rose at %0t",
+                   snap_time);
+        end
+      end
+      snap_time   = $realtime;
+      snap_before = snap_last;
+    end
+    snap_last = snap_now;
+    snap_hold = chk_hold_i;
+    if (chk_en_i) race_armed = 1'b1;
+  end
+
+  assign violations_o = violations_q + (races - races_base_q);
+  assign violation_kinds_o = kinds_q | (16'(races != races_base_q) << VStrobeRace);
 
   logic [15:0] found;
   logic        ce_any;
@@ -270,6 +349,7 @@ module sram_async_model #(
       end
     end
     if (clr_i) begin
+      races_base_q <= races;
       violations_q <= '0;
       kinds_q <= '0;
       writes_q <= '0;

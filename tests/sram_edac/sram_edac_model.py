@@ -101,19 +101,41 @@ def timing_fields(word):
 
 
 def timing_figures(t):
-    """The specification's pin-operation lengths, wait states and targets."""
+    """The specification's pin-operation lengths, wait states, scrubber
+    bounds and targets."""
     t_rd = t["setup"] + 1 + t["rdwait"] + t["hold"]
     t_wr = t["setup"] + t["wrwidth"] + t["hold"]
     t_rmw = t_rd + 1 + t["ta_rw"] + t_wr
+    t_scrub = t_rmw
+    turnaround = max(t["ta_rw"], t["ta_bank"])
     waits = (t["setup"] - 1) + t["rdwait"] + t["hold"]
+    read_design = 3 + t["setup"] + t["rdwait"]
+    # A due scrub read starts within W: the previous scrub read (at HOLD = 0
+    # after the write-back that parked it), the waiting queue head with its
+    # write-back, TA_BANK before each scrub read.
+    w = t_scrub + t_rmw + 2 * t["ta_bank"] + turnaround + 1
+    if t["hold"] == 0:
+        w += 1 + t["ta_rw"] + t_wr
     return {
-        "t_rd": t_rd, "t_wr": t_wr, "t_rmw": t_rmw, "t_scrub": t_rmw, "waits": waits,
-        "w": t_rmw + t["ta_rw"] + t["ta_bank"] + 2,
-        "read_target": 5 + waits, "read_design": 3 + t["setup"] + t["rdwait"],
+        "t_rd": t_rd, "t_wr": t_wr, "t_rmw": t_rmw, "t_scrub": t_scrub, "waits": waits,
+        "turnaround": turnaround, "w": w,
+        "read_target": 5 + waits, "read_design": read_design,
         "b2b_target": 2 + waits, "b2b_design": t_rd,
+        # WBUF_DEPTH = 1 (a known miss): the next read is accepted when the
+        # previous one is answered and starts once the pins are free.
+        "b2b_depth1": max(t_rd, read_design),
         "partial_design": t_rd + 1 + t["ta_rw"] + t_wr + 1,
         "partial_holds": 2 * t["hold"] + t["wrwidth"] + t["ta_rw"] <= 5 + t["rdwait"],
     }
+
+
+def response_bound(t, wbuf_depth):
+    """Cycles from a memory request's acceptance to its ACK or ERR, at any
+    SCRUB_INTERVAL: for it and each request ahead (and the operation in
+    progress), a bus operation with its write-back and one scrub operation,
+    each after a turnaround."""
+    fig = timing_figures(t)
+    return (wbuf_depth + 1) * (fig["t_rmw"] + fig["t_scrub"] + 2 * fig["turnaround"])
 
 
 def merge(data, new, sel):

@@ -24,22 +24,15 @@ ALL = ["test_register_map", "test_random_traffic", "test_single_bit_upsets",
        "test_double_bit_upsets", "test_counter_saturation", "test_scrub_under_load",
        "test_scrub_policies", "test_write_protection", "test_diagnostics", "test_bank_switching",
        "test_timing_sweep", "test_reset_in_operation", "test_random_initial_state",
-       "test_tmr_upsets", "test_write_back_hazards", "test_irq_timing"]
+       "test_tmr_upsets", "test_write_back_hazards", "test_irq_timing",
+       "test_scrub_interval_starvation", "test_short_scrub_intervals"]
 
-# group: (tests, parameters, cocotb and random-state seed)
+# group: (tests, parameters, cocotb and random-state seed). At WBUF_DEPTH = 1
+# test_timing_sweep asserts the known back-to-back miss at its exact figure.
 GROUPS = {
     "defaults": (ALL, DEFAULTS, 1),
     "wide": (ALL, WIDE, 2),
-    "narrow": ([name for name in ALL if name != "test_timing_sweep"], NARROW, 3),
-    "narrow_timing": (["test_timing_sweep"], NARROW, 3),
-}
-
-# A known miss (README, known issues): with a one-entry request queue the next
-# read is accepted only once the previous one is answered, so back-to-back
-# reads in one bank take up to T_RD + 2 cycles, not T_RD. The case stays in
-# the suite and fails loudly the day it passes (strict).
-KNOWN_MISS = {
-    "narrow_timing": "back-to-back reads at WBUF_DEPTH = 1 run below one per 2 + wait states",
+    "narrow": (ALL, NARROW, 3),
 }
 
 
@@ -48,9 +41,7 @@ def sources():
             EDAC_DIR / "sram_edac_bench.sv"]
 
 
-@pytest.mark.parametrize("group", [
-    pytest.param(group, marks=pytest.mark.xfail(reason=KNOWN_MISS[group], strict=True))
-    if group in KNOWN_MISS else group for group in GROUPS])
+@pytest.mark.parametrize("group", GROUPS)
 def test_sram_edac(group, monkeypatch):
     tests, parameters, seed = GROUPS[group]
     monkeypatch.setenv(PARAMS_ENV, json.dumps(parameters))

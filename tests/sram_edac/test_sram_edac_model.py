@@ -116,7 +116,11 @@ def test_scrub_walk():
 
 def test_timing_figures():
     fig = sem.timing_figures(sem.MIN_TIMING)
-    assert (fig["t_rd"], fig["t_wr"], fig["t_rmw"], fig["w"]) == (2, 2, 5, 7)
-    assert (fig["read_design"], fig["partial_design"]) == (4, 6)
-    assert not sem.timing_figures(sem.RESET_TIMING)["partial_holds"]
-    assert sem.timing_figures(sem.RESET_TIMING)["partial_design"] == 68
+    assert (fig["t_rd"], fig["t_wr"], fig["t_rmw"], fig["w"]) == (2, 2, 5, 14)
+    assert (fig["read_design"], fig["partial_design"], fig["b2b_depth1"]) == (4, 6, 4)
+    # The specification's minimum-timing example: N = 64, SCRUB_INTERVAL = 32.
+    assert 32 >= fig["w"] + fig["t_scrub"] and 63 * 32 + fig["w"] + fig["t_scrub"] == 2035
+    reset = sem.timing_figures(sem.RESET_TIMING)
+    assert not reset["partial_holds"]
+    assert (reset["partial_design"], reset["w"], reset["b2b_depth1"]) == (68, 156, 30)
+    assert [sem.response_bound(sem.RESET_TIMING, depth) for depth in (1, 2, 4)] == [296, 444, 740]
