@@ -194,11 +194,12 @@ first that fails decides.
    GATHER or SCATTER.
 3. RANGE: a used range whose tail is at or past NREG, or whose head plus
    length needs more than 13 bits (count large enough to wrap). A zero count
-   has no ranges and passes 3 to 5.
+   has no ranges and passes 3 to 5. An operand of zero elements (GATHER or
+   SCATTER with s = 0) has no range either: no check or hazard applies to it.
 4. WINDOW: vd outside the channel's write window, or a used source outside
    its read window. Windows are inclusive [base, limit].
-5. OVERLAP: element-wise vd must have the same head as a source or not
-   overlap it at all; GATHER and SCATTER vd must overlap neither source. DOT
+5. OVERLAP: element-wise vd must, for each source, have that source's head
+   or not overlap it; GATHER and SCATTER vd must overlap neither source. DOT
    may overlap (its one write follows its last read).
 6. Hazard (wait, not an error): a used source overlaps the vd of another
    channel's active command, or vd overlaps any used range of another
@@ -280,8 +281,9 @@ pool window read of an uncorrectable word          ERR_O, counted and logged
 
 A halted channel keeps its queued commands and starts none until software
 writes RESUME (start the next) or FLUSH (drop the queue, go idle) in CONTROL.
-A push accepted in the cycle of a flush is kept as the only entry: it was
-issued after the flush request.
+Both are ignored on a channel that is not halted. A push accepted in the
+cycle of a flush is kept as the only entry: it was issued after the flush
+request.
 
 7. Address map
 ==============
@@ -305,12 +307,13 @@ offset  register        type  fields
 0x00    CMD_LO          RW    [63:0] command bits 63:0 (staging)
 0x08    CMD_HI          RW    [63:0] command bits 127:64; a write pushes {CMD_HI, CMD_LO}
 0x10    STATUS          RO    [2:0] STATE (0 idle, 1 waiting, 2 active, 3 aborting,
-                              4 halted); [7:4] ERR_CODE; [9:8] FLAGS (8 GATHER_OOR,
-                              9 SCATTER_OOR); [15:12] FIFO_LEVEL; [16] FIFO_FULL;
-                              [31:24] TAG of the active or last command; [44:32]
-                              PROGRESS (next step, as saved at the channel's last slice
-                              switch); [60:48] WRITTEN (registers written by the
-                              active command, live; scatter: elements)
+                              4 halted); [7:4] ERR_CODE (the last rejected or aborted
+                              command's; kept until the next); [9:8] FLAGS (8
+                              GATHER_OOR, 9 SCATTER_OOR); [15:12] FIFO_LEVEL; [16]
+                              FIFO_FULL; [31:24] TAG of the active or last command;
+                              [44:32] PROGRESS (next step, as saved at the channel's
+                              last slice switch); [60:48] WRITTEN (registers written
+                              by the active command, live; scatter: elements)
 0x18    ERR_DETAIL      RO    [3:0] code; [15:8] tag; [28:16] destination registers
                               written (scatter: elements) by the failed command
 0x20    IRQ_STATUS      W1C   [0] DONE (retired without error); [1] ERROR (rejected or
@@ -322,6 +325,9 @@ offset  register        type  fields
 0x48    LOCK            RW    [0] LOCK: writing 1 sets it, only reset clears it
 0x50    RETIRED         RO    [31:0] commands retired (done or failed)
 ======  ==============  ====  ===========================================================
+
+Codes in ERR_CODE and ERR_DETAIL: 0 none, 1 ILLEGAL, 2 RANGE, 3 WINDOW,
+4 OVERLAP, 5 UNCORRECTABLE, 6 CMD_ECC, 7 GS_PARITY, 8 ACC_ECC.
 
 Writes to RD_WINDOW or WR_WINDOW while LOCK is set get ERR_O. Other offsets
 are unmapped. CONTROL is writable and reads 0 (it is not read-only).
@@ -384,7 +390,10 @@ exactly one ACK or ERR, in order.
    register     accept   ACK/ERR
    pool window  accept   STALL=1  STALL=1  ACK/ERR  STALL=0
 
-Register accesses answer in the next cycle, one per cycle back to back.
+Register accesses answer in the next cycle, one per cycle back to back. So
+do accesses refused at decode (SEL not all ones, unmapped or misaligned
+address, read-only register, locked window, full FIFO), pool window addresses
+included.
 STALL is high while the block is in reset (including the two cycles of the
 reset synchroniser), so no request is accepted that could not be answered. A pool
 window access holds STALL from the next cycle until its response. A read's
@@ -446,6 +455,15 @@ once per 40,000 cycles. An element-wise command with distinct sources has R
 ceil((3R+9)/64) = 13 scrub slots fall inside it and the fixed overhead of
 about 9 cycles fits.
 
+The targets are the requirements' figures at the default parameters. At
+other values an element-wise command or dot product takes at most the larger
+of its figure and S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24 cycles
+(S = 3R, dot product 2R), the form of the gather/scatter bound: at
+SCRUB_INTERVAL = 16 the scrub slots alone take a long command past 3R + 24.
+``make test`` measures element-wise commands and dot products at the
+defaults only; at the second parameter set of the verification plan it
+measures the gather/scatter bound.
+
 Timing at 75 MHz
 ----------------
 
@@ -493,9 +511,12 @@ unknown state (every non-data output known and the engine idle after reset)
 and one top-level test through Wishbone against the reference model (a dot
 product and an add on two channels, a gather, a single-bit pool upset read
 corrected). The constraints: ``clk_i`` at 13.333 ns; 30 % of the period
-(4.0 ns) on every input and output for the bus master and the interrupt
-controller; clock uncertainty 0.3 ns for setup and 0.1 ns for hold (clock
-jitter and on-chip variation); ``rst_ni`` false-pathed into the reset
+(4.0 ns) as the maximum delay on every input and output for the bus master
+and the interrupt controller (setup); minimum delays for hold of 0 ns on
+inputs (the master's clock-to-output has no stated minimum) and -0.35 ns on
+outputs (they stay for the largest hold time of any SG13G2 flop, 0.315 ns at
+the slow corner, rounded up); clock uncertainty 0.3 ns for setup and 0.1 ns
+for hold (clock jitter and on-chip variation); ``rst_ni`` false-pathed into the reset
 synchroniser, whose output's recovery and removal are timed. The machinery
 is ready and has been run in full on the ``sram_edac`` block; it has not yet
 been run on the engine (the engine's top-level test module has been run on

@@ -78,7 +78,8 @@ port                              dir     meaning
 ``mem_ack_o``, ``mem_err_o``,
 ``mem_stall_o``
 ``reg_cyc_i``, ``reg_stb_i``,     in      register port, Wishbone B4 pipelined
-``reg_we_i``, ``reg_adr_i[7:0]``,         slave; byte address, 32-bit registers
+``reg_we_i``,                             slave; byte address, 32-bit registers
+``reg_adr_i[7:0]``,
 ``reg_dat_i[31:0]``,
 ``reg_sel_i[3:0]``
 ``reg_dat_o[31:0]``,              out
@@ -97,8 +98,12 @@ port                              dir     meaning
 ``irq_uncorr_o``                  out     uncorrectable-error and violation interrupt
 ================================  ======  ==========================================
 
-During reset every pin output is inactive: all chip selects, ``oe_n`` and
-``we_n`` high, both output enables low, address and data zero.
+During reset every pin output is inactive. ``oe_n`` and ``we_n`` rise and
+both output enables fall on the asynchronous reset; the address, chip selects,
+data and check bits keep their values (unknown after power-up) until the next
+clock edge, which clears them: chip selects high, address and data zero. The
+synchronized reset is still low at that edge however short the reset, and
+the strobes are already high.
 
 4. The code
 ===========
@@ -167,12 +172,12 @@ Error policy
 event                   bus response        pins                      log, counter      IRQ
 ======================  ==================  ========================  ================  =========
 read, clean             ACK, data           read                      --                --
-read, correctable       ACK, corrected      read, write-back if WB_EN CORR_CNT, log     CORR
+read, correctable       ACK, corrected      read, write-back (WB_EN)  CORR_CNT, log     CORR
 read, uncorrectable     ERR (UNCORR_ERR=1)  read                      UNCORR_CNT, log   UNCORR
                         or ACK, raw data
 RMW, correctable        ACK                 read, merged write        CORR_CNT, log     CORR
 RMW, uncorrectable      ERR                 read only                 UNCORR_CNT, log   UNCORR
-scrub, correctable      --                  read, write-back if WB_EN CORR_CNT, log     CORR
+scrub, correctable      --                  read, write-back (WB_EN)  CORR_CNT, log     CORR
 scrub, uncorrectable    --                  read only                 UNCORR_CNT, log   UNCORR
 write in a protected    ERR                 none                      WP_LOG, WP_LAST   WPROT
 range
@@ -187,25 +192,37 @@ the scrubber reads one word every ``SCRUB_INTERVAL`` cycles, walking
 ``SCRUB_START`` to ``SCRUB_END`` (word addresses with the bank field,
 inclusive) and wrapping; each wrap completes a pass and increments
 ``SCRUB_PASSES``. The interval is counted from when a read falls due, not
-from when it is served. A due scrub read is served at the next operation
-boundary, ahead of queued bus requests: it waits for at most the one pin
-operation in progress. Its correctable result is written back at once (with
-WB_EN) exactly as for a bus read. Bus requests therefore yield to at most one
-scrub operation per interval, and the scrubber yields to the bus otherwise.
+from when it is served. A due scrub read is taken at the next operation
+boundary, ahead of queued bus requests, except right after a scrub read:
+then a waiting bus request goes first (pin sequencer, below). A read that
+falls due while the previous one still waits to be taken is merged into it
+and not made up, so an interval shorter than a scrub read's wait gives fewer
+reads than one per interval. A correctable result is written back at once
+(with WB_EN) exactly as for a bus read. Bus requests therefore yield to at
+most one scrub operation between two requests taken from the queue, and the
+scrubber yields to the bus otherwise.
 
 With the pin-operation lengths of section 6 (``T_RD``, ``T_WR``, ``T_RMW``,
-``T_SCRUB``), at full bus load:
+``T_SCRUB``) and ``TA = max(TA_RW, TA_BANK)``, at any load, TIMING unchanged:
 
-- a bus request is delayed by the scrubber by at most ``T_SCRUB`` cycles per
-  ``SCRUB_INTERVAL``;
-- a due scrub read starts within ``W = T_RMW + TA_RW + TA_BANK + 2`` cycles of
-  falling due (the operation in progress, the turnarounds, and two cycles to
-  register the due request and the decision);
+- a bus request is answered within ``(WBUF_DEPTH + 1) x (T_RMW + T_SCRUB +
+  2 TA)`` cycles of its acceptance, at any ``SCRUB_INTERVAL``: the operation
+  in progress, each request ahead of it and the request itself take at most
+  a bus operation with its write-back (``T_RMW``) and one scrub operation,
+  each after a turnaround;
+- a due scrub read starts (its setup begins) within ``W = T_SCRUB + T_RMW +
+  2 TA_BANK + TA + 1`` cycles of falling due, plus ``1 + TA_RW + T_WR`` at
+  HOLD = 0 (a merged read counts from the first due time). At worst it falls
+  due as the previous one is taken; that one runs (at HOLD = 0 after the
+  write-back of the bus read before it, which parks it), then the waiting
+  queue head with its write-back after a turnaround, then the decision
+  cycle, with ``TA_BANK`` before each scrub read;
 - with ``SCRUB_INTERVAL >= W + T_SCRUB``, a read never falls due before the
-  previous one is done, so a range of N words is scrubbed within
-  ``(N - 1) x SCRUB_INTERVAL + W + T_SCRUB`` cycles of its first read falling
-  due, at most ``N x SCRUB_INTERVAL``. (At the minimum timing, N = 64 and
-  SCRUB_INTERVAL = 32: at most 2,016 + 7 + 5 = 2,028 cycles.)
+  previous one is done and none is merged, so a range of N words is scrubbed
+  within ``(N - 1) x SCRUB_INTERVAL + W + T_SCRUB`` cycles of its first read
+  falling due, at most ``N x SCRUB_INTERVAL``. (At the minimum timing W is
+  14, so N = 64 and SCRUB_INTERVAL = 32 take at most 2,016 + 14 + 5 = 2,035
+  cycles.)
 
 ``SCRUB_INTERVAL`` accepts 16 to 65,535 (reset 4,096); smaller values get
 ERR_O. Changes of the range take effect at the next wrap; the next address
@@ -236,20 +253,28 @@ Reset in operation
 ------------------
 
 Reset clears the request queue and all state. Posted writes that have not
-reached the pins are lost although they were acknowledged; a write whose
-strobe is cut by reset may leave that one word undefined. Software that
-resets the controller treats posted writes as lost.
+reached the pins are lost although they were acknowledged. A write cut by
+reset ends as an operation does, strobe first: ``we_n`` rises on the
+asynchronous reset with the address and chip select unchanged, and they are
+cleared only at the next clock edge. The data and check bits are released
+with the strobe (their output enables are on the asynchronous reset too), so
+the cut write has no data hold. The SRAM sees a short write to the addressed
+word and to no other: that one word may be undefined, since the cut strobe
+and data may miss the SRAM's write pulse width, data setup and data hold. A
+read cut by reset ends the same way with ``oe_n``. Software that resets the
+controller treats posted writes as lost.
 
 6. Pin timing
 =============
 
 The timing registers count clock cycles and reset to their slowest values.
 A pin operation is one of: read, write, read-modify-write, scrub read (with
-its write-back). Every pin output changes only at a clock edge; the address
-and chip select change only when neither strobe is low; ``oe_n`` and
-``we_n`` are never low together; two chip selects are never low together;
-``sram_dq_oe_o``/``sram_cb_oe_o`` are high only from a write's setup to the
-end of its hold, never while ``oe_n`` is low.
+its write-back). Every pin output changes only at a clock edge (and on the
+asynchronous reset, section 3); the address and chip select change only when
+neither strobe is low (at HOLD = 0, at the edge at which the strobe rises);
+``oe_n`` and ``we_n`` are never low together; two chip selects are never low
+together; ``sram_dq_oe_o``/``sram_cb_oe_o`` are high only from a write's
+setup to the end of its hold, never while ``oe_n`` is low.
 
 ==========  ========  =====  ======  ==================================================
 field       register  range  reset   meaning
@@ -404,9 +429,10 @@ offset  register          type  fields
 ``irq_corr_o`` = IRQ_STATUS.CORR & IRQ_ENABLE.CORR; ``irq_uncorr_o`` =
 (IRQ_STATUS & IRQ_ENABLE)[2:1] ORed. Both are flops. FIRST_ERR holds the first
 error since reset or LOG_CLEAR, LAST_ERR the latest; an error in the cycle of
-a LOG_CLEAR write is logged after the clear. Register writes take effect in
-the cycle after their ACK; register reads answer in the cycle after
-acceptance.
+a LOG_CLEAR write is logged after the clear. Register writes load at the
+accepting edge: the sequencer and scrubber act on them from the ACK cycle,
+the interrupt outputs from the cycle after; register reads answer in the
+cycle after acceptance.
 
 8. Fault tolerance
 ==================
@@ -441,7 +467,10 @@ Units
 ======================  ===========================================================
 unit                    function
 ======================  ===========================================================
-``sram_edac``           top: parameter checks, ``iv_reset_sync``, the four units
+``sram_edac``           top: parameter checks, two ``iv_reset_sync`` (one resets
+                        the control state; the other's output, used as a level,
+                        clears the SRAM address, chip-select and data pins at a
+                        clock edge), the four units
 ``sram_edac_regs``      register port, configuration (one ``iv_tmr_reg``), error
                         and protection logs, diagnostics, IRQ status, enables and
                         output flops, TMR_MISMATCH counter
@@ -515,7 +544,9 @@ Pin sequencer
 
 At a boundary (IDLE, the last cycle of an operation, or the parking case
 below) the next operation is, in priority: a bus read's write-back, a parked
-operation, a due scrub read, the queue head. Each operation takes a snapshot
+operation, a due scrub read, the queue head; but if the last operation taken
+from the scrubber or the queue was a scrub read, with no idle cycle since, a
+waiting queue head goes first. Each operation takes a snapshot
 of TIMING when it starts, so a register write applies from the next pin
 operation. The pin flops load the decode of the next state: every pin shows
 the phase of its own cycle.
@@ -548,11 +579,13 @@ register (unit)                bits   contents
                                       (bits at ADDR_W = 19)
 ``u_mem_port.u_queue_tmr``     17     four slot pointers, occupancy, answered
                                       and at-pins levels
-``u_seq.u_state_tmr``          90     phase, count, timing snapshot, operation
+``u_seq.u_state_tmr``          91     phase, count, timing snapshot, operation
                                       kind, address, slot, SEL, write-back,
                                       parked and write-half flags, last bank,
                                       last strobe a read, idle count,
-                                      write-back request, decode address and slot
+                                      write-back request, scrub yield (the last
+                                      operation begun was a scrub read), decode
+                                      address and slot
 ``u_scrub.u_state_tmr``        59     interval timer, pending, next address,
                                       range end
 =============================  =====  ============================================
@@ -569,9 +602,9 @@ Choices this page leaves open
 -----------------------------
 
 - Register writes load at the accepting edge: a read accepted in the next
-  cycle returns the new value; the sequencer, scrubber and interrupt outputs
-  act on it from the cycle after the ACK. Reserved bits are ignored and read
-  0; a byte address with bits 1:0 not zero is unmapped.
+  cycle returns the new value; the sequencer and scrubber act on it from the
+  ACK cycle, the interrupt outputs from the cycle after. Reserved bits are
+  ignored and read 0; a byte address with bits 1:0 not zero is unmapped.
 - SCRUB_START and SCRUB_END refuse (ERR_O) a value whose bank field is BANKS
   or more, so the scrubber walks mapped words only.
 - While SCRUB_EN is 0 and no read is pending, the scrubber follows SCRUB_START
@@ -604,7 +637,8 @@ traffic with planted upsets, and the performance figures of section 6 over
 twelve timing settings) with the bound checkers on. The tests of section 9
 are separate.
 
-Stock-flow synthesis and floorplan (``make synth-edac``, default parameters):
+Stock-flow synthesis and floorplan (``make synth-edac``, default parameters,
+run before the scrub-yield bit and the second reset synchronizer were added):
 10,001 cells, 1,657 flops (999 in the four TMR registers, all three copies
 kept), 163,000 um2 before the floorplan; slow-corner setup slack 6.82 ns
 register to register and 3.91 ns from a port (memory-port inputs through the
@@ -627,7 +661,7 @@ final routing and its reports, outside the source tree, then:
   instance off the grid or any negative setup or hold slack;
 - ``make gatesim`` runs the routed netlist in Icarus with the PDK's cell
   models (``-gno-specify``): the reset check starts every flop at X, holds
-  ``rst_ni`` low four cycles, releases it through the synchronizer and
+  ``rst_ni`` low four cycles, releases it through the synchronizers and
   requires every non-data output (ACK, ERR, STALL of both ports, both
   interrupts, the SRAM address, chip selects, strobes and output enables)
   known and idle for 2,000 cycles; the top-level test drives both Wishbone
@@ -637,15 +671,23 @@ final routing and its reports, outside the source tree, then:
   corrected, counted, logged and written back.
 
 Constraints: ``clk_i`` at 13.333 ns for the block, the bus and the pins.
-The bus masters and the interrupt controller take 30 % of the period (4.0
-ns) on each bus port (their clock-to-output on inputs, their input logic
-and setup on outputs); the pad ring and board take 50 % (6.7 ns) on each
-SRAM pin, whose access times the TIMING register counts in cycles. Clock
+Every port has a maximum delay, for setup, and a minimum delay, for hold.
+Maximum: the bus masters and the interrupt controller take 30 % of the
+period (4.0 ns) on each bus port (their clock-to-output on inputs, their
+input logic and setup on outputs); the pad ring and board take 50 % (6.7 ns)
+on each SRAM pin, whose access times the TIMING register counts in cycles.
+Minimum: 0 ns on the bus inputs (the masters' clock-to-output has no stated
+minimum) and on the SRAM inputs (the pads' minimum is not known; the SRAM
+keeps driving past the capture edge); -0.35 ns on the bus outputs, so they
+stay for the largest hold time of any SG13G2 flop (0.315 ns at the slow
+corner, rounded up); 0 ns on the SRAM outputs (TIMING counts the SRAM's hold
+times in whole cycles, so a pin need only change after the edge). Clock
 uncertainty 0.3 ns for setup (clock jitter and on-chip variation the flow
 does not derate) and 0.1 ns for hold. ``rst_ni`` is false-pathed into the
-reset synchronizer; the synchronized reset's recovery and removal at every
-flop are timed. The die is 585 x 585 um, sized from the synthesised area
-(163,050 um2) for about 55 % utilisation.
+two reset synchronizers; the synchronized reset's recovery and removal at
+every flop are timed, and the second synchronizer's output as an ordinary
+path into the pin flops it clears. The die is 585 x 585 um, sized from the
+synthesised area (163,050 um2) for about 55 % utilisation.
 
 Icarus 13 miscounts ``$countones`` of an expression, so the SRAM model's
 check that at most one chip select is low misfires under Icarus; the
