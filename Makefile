@@ -40,7 +40,8 @@ test:
 # --- coverage -----------------------------------------------------------------
 # The make test suite again, built with Verilator line and user coverage (the
 # runner reads IV_COVERAGE_DIR); every run leaves a data file, which
-# tests/coverage/report.py merges and judges against the verification plan.
+# tests/coverage/report.py merges and judges against the verification plan:
+# the engine's and sram_edac's line and branch gates, and the cover points.
 COV_ROOT = $(abspath $(BUILD))/coverage
 
 coverage:
@@ -84,12 +85,16 @@ synth:
 	IV_SYNTH_REPORT=$(SYNTH_DIR)/iv_synth_report.txt $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/flow/synth_timing.tcl
 	$(PYTHON) flow/synth_report.py $(SYNTH_DIR)/iv_synth_report.txt
 
-# Mutation run: each row of tests/mutants/mutants.tsv (deliberate test bugs)
-# is planted in a copy of the tree under build/mutants/ and its test run
-# there; fails on a survivor that is not waived, a row whose old text no
-# longer matches, a build error or a time-out.
+# Mutation run: each row of the engine's table tests/mutants/mutants.tsv and
+# of sram_edac's tests/mutants/sram_edac.tsv (deliberate test bugs) is planted
+# in a copy of the tree under build/mutants/ and its test run there; fails on
+# a survivor that is not waived, more than two waivers in a table, a row whose
+# old text no longer matches, a build error or a time-out, in either table.
+MUTANT_TABLES := tests/mutants/mutants.tsv tests/mutants/sram_edac.tsv
+
 mutants:
-	$(PYTHON) tests/mutants/run.py --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+	$(PYTHON) tests/mutants/run.py --table $(MUTANT_TABLES) --work $(abspath $(BUILD))/mutants \
+	  --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
 
 # --- sram_edac synthesis --------------------------------------------------------
 # The stock flow's synthesis and floorplan of the sram_edac block alone, outside

@@ -1,27 +1,43 @@
 """Merge the coverage data files of `make coverage` and judge them.
 
-Merges every run's data file with verilator_coverage, then prints the line
-and branch figures of each synthesizable RTL file (rtl/iron_vector.f less the
-excluded files below) and the hit count of every cover point of the
-verification plan's cover-point table. Fails on a figure under its target, an
-unhit cover point, a missing data file, or anything it cannot read.
+Merges every run's data file with verilator_coverage, then prints, per block,
+the line and branch figures of each of its synthesizable RTL files and the
+block's totals, and the hit count of every cover point of the verification
+plan's cover-point table. Each block's totals are a gate of their own. Fails
+on a figure under its target, an unhit cover point, a missing data file, or
+anything it cannot read.
 
 A coverage point is counted once per source position (file, line, column,
 type, kind): its hits are summed over instances, builds and runs.
+
+Usage: report.py DATA_DIR OUT_DIR [--block NAME ...] (default: every block).
 """
+import argparse
 import re
 import subprocess
 import sys
 from collections import defaultdict
-from pathlib import Path
+from pathlib import Path, PurePath
 
 ROOT = Path(__file__).resolve().parents[2]
 TARGET = 90.0
+# Blocks: name, synthesis file list, and the pattern of the list's files that
+# are the block's own. A file in two lists (iv_tmr_reg, iv_reset_sync) counts
+# once, in the first block that names it (the engine), with its hits from
+# every run of both blocks' tests.
+BLOCKS = [
+    ("iron_vector", "rtl/iron_vector.f", "*"),
+    ("sram_edac", "rtl/sram_edac.f", "rtl/sram_edac*.sv"),
+]
+# The verification plan's cover-point table is the engine's.
+COVER_POINT_BLOCK = "iron_vector"
 # Synthesizable files left out of the figures, each with its reason (also in
 # the verification plan's exclusion table).
 EXCLUDED_FILES = {
     "rtl/iv_pkg.sv": "types and constants; its one function builds the Hsiao "
                      "table at elaboration (a constant), never at run time",
+    "rtl/sram_edac_pkg.sv": "types and constants; its one function builds the Hsiao "
+                            "column table at elaboration (a constant), never at run time",
 }
 # Files in which Verilator places no line or branch point at all (continuous
 # assignments and instances only); a file listed here that gains points, or any other file
@@ -29,6 +45,8 @@ EXCLUDED_FILES = {
 NO_POINT_FILES = {
     "rtl/iv_sram_wrap.sv": "structure only: the macro instances are chosen at elaboration",
     "rtl/iv_simd_mul.sv": "continuous assignments only",
+    "rtl/sram_edac.sv": "structure only: parameter checks, the units' instances, one "
+                        "continuous assignment",
 }
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -41,13 +59,22 @@ def fail(message):
     sys.exit(1)
 
 
-def rtl_files():
-    files = []
-    for line in (ROOT / "rtl" / "iron_vector.f").read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line and line not in EXCLUDED_FILES:
-            files.append(line)
-    return files
+def block_files():
+    """Each block's counted files in list order, and its excluded files."""
+    counted = set()
+    blocks = {}
+    for name, file_list, own in BLOCKS:
+        files, excluded = [], []
+        for line in (ROOT / file_list).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if not line or not PurePath(line).match(own) or line in counted:
+                continue
+            (excluded if line in EXCLUDED_FILES else files).append(line)
+            counted.add(line)
+        if not files:
+            fail(f"{name}: no files in {file_list}")
+        blocks[name] = (files, excluded)
+    return blocks
 
 
 def plan_cover_points():
@@ -105,7 +132,56 @@ def summary_of(annotate_out):
     return found
 
 
-def main(data_dir, out_dir):
+def judge_block(name, files, excluded, code, lines, out_dir, problems):
+    """Print the block's per-file figures and totals; add its problems."""
+    block_dir = out_dir / name
+    block_dir.mkdir(parents=True, exist_ok=True)
+    keys = sorted(key for key in code if key[0] in files)
+    if not keys:
+        print(f"block {name}: no coverage points in any run")
+        problems.append(f"{name}: no coverage points in any run (its tests did not run)")
+        return
+    # The same points with the instance folded, for verilator_coverage's own
+    # summary: a cross-check of the figures computed here.
+    folded = block_dir / "rtl_folded.dat"
+    folded.write_text("# SystemC::Coverage-3\n" + "".join(
+        f"C '{lines[key]}' {code[key]}\n" for key in keys))
+    annotate = subprocess.run(["verilator_coverage", "--annotate", str(block_dir / "annotated"),
+                               "--annotate-all", str(folded)],
+                              capture_output=True, text=True, check=True)
+    tool = summary_of(annotate.stdout)
+
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    print(f"block {name}:")
+    print(f"{'file':32} {'line':>16} {'branch':>16}")
+    for file_name in files:
+        cells = []
+        for kind in ("line", "branch"):
+            hits = [code[key] for key in keys if key[0] == file_name and key[3] == kind]
+            covered, total = sum(1 for h in hits if h), len(hits)
+            totals[kind][0] += covered
+            totals[kind][1] += total
+            cells.append(f"{covered:5}/{total:5} " + (f"{100.0 * covered / total:5.1f}%" if total else "  n/a "))
+        has_points = any(key[0] == file_name for key in keys)
+        if not has_points and file_name not in NO_POINT_FILES:
+            problems.append(f"{file_name}: no coverage points in any run")
+        if has_points and file_name in NO_POINT_FILES:
+            problems.append(f"{file_name}: has coverage points but is listed as having none")
+        print(f"{file_name:32} {cells[0]:>16} {cells[1]:>16}")
+    for kind in ("line", "branch"):
+        covered, total = totals[kind]
+        percent = 100.0 * covered / total if total else 0.0
+        print(f"{name} total {kind}: {covered}/{total} = {percent:.2f}% (target {TARGET:.0f}%)")
+        if tuple(totals[kind]) != tool[kind]:
+            problems.append(f"{name} {kind}: {covered}/{total} here, {tool[kind]} by "
+                            "verilator_coverage")
+        if percent < TARGET:
+            problems.append(f"{name} {kind} coverage {percent:.2f}% is under {TARGET:.0f}%")
+    for file_name in excluded:
+        print(f"excluded file {file_name}: {EXCLUDED_FILES[file_name]}")
+
+
+def main(data_dir, out_dir, chosen):
     data_dir, out_dir = Path(data_dir), Path(out_dir)
     out_dir.mkdir(parents=True, exist_ok=True)
     expected = sorted(data_dir.glob("*.expect"))
@@ -118,7 +194,8 @@ def main(data_dir, out_dir):
     subprocess.run(["verilator_coverage", "--write", str(merged),
                     *[str(p.with_suffix(".dat")) for p in expected]], check=True)
 
-    files = rtl_files()
+    blocks = block_files()
+    counted = {file_name for files, _ in blocks.values() for file_name in files}
     code = defaultdict(int)   # (file, line, column, type, kind) -> hits
     user = defaultdict(int)   # cover point name -> hits
     lines = {}
@@ -126,73 +203,47 @@ def main(data_dir, out_dir):
         kind = fields.get("t")
         if kind == "user":
             user[fields.get("o", "?")] += count
-        elif kind in ("line", "branch") and repo_path(fields.get("f", "")) in files:
+        elif kind in ("line", "branch") and repo_path(fields.get("f", "")) in counted:
             key = (repo_path(fields["f"]), int(fields["l"]), int(fields.get("n", 0)), kind,
                    fields.get("o", ""))
             code[key] += count
             lines[key] = "\x01" + "\x01".join(
                 f"{k}\x02{fields[k]}" for k in ("f", "l", "n", "t", "o") if k in fields)
 
-    # The same points with the instance folded, for verilator_coverage's own
-    # summary: a cross-check of the figures computed here.
-    folded = out_dir / "rtl_folded.dat"
-    folded.write_text("# SystemC::Coverage-3\n" + "".join(
-        f"C '{lines[key]}' {hits}\n" for key, hits in sorted(code.items())))
-    annotate = subprocess.run(["verilator_coverage", "--annotate", str(out_dir / "annotated"),
-                               "--annotate-all", str(folded)],
-                              capture_output=True, text=True, check=True)
-    tool = summary_of(annotate.stdout)
-
     problems = []
-    totals = {"line": [0, 0], "branch": [0, 0]}
-    print(f"{'file':32} {'line':>16} {'branch':>16}")
-    for name in files:
-        cells = []
-        for kind in ("line", "branch"):
-            hits = [h for (f, _, _, t, _), h in code.items() if f == name and t == kind]
-            covered, total = sum(1 for h in hits if h), len(hits)
-            totals[kind][0] += covered
-            totals[kind][1] += total
-            cells.append(f"{covered:5}/{total:5} " + (f"{100.0 * covered / total:5.1f}%" if total else "  n/a "))
-        has_points = any(f == name for (f, *_) in code)
-        if not has_points and name not in NO_POINT_FILES:
-            problems.append(f"{name}: no coverage points in any run")
-        if has_points and name in NO_POINT_FILES:
-            problems.append(f"{name}: has coverage points but is listed as having none")
-        print(f"{name:32} {cells[0]:>16} {cells[1]:>16}")
-    for kind in ("line", "branch"):
-        covered, total = totals[kind]
-        percent = 100.0 * covered / total if total else 0.0
-        print(f"total {kind}: {covered}/{total} = {percent:.2f}% (target {TARGET:.0f}%)")
-        if tuple(totals[kind]) != tool[kind]:
-            problems.append(f"{kind}: {covered}/{total} here, {tool[kind]} by verilator_coverage")
-        if percent < TARGET:
-            problems.append(f"{kind} coverage {percent:.2f}% is under {TARGET:.0f}%")
-    for name, reason in EXCLUDED_FILES.items():
-        print(f"excluded file {name}: {reason}")
+    for name in chosen:
+        judge_block(name, *blocks[name], code, lines, out_dir, problems)
 
-    print("cover points of the verification plan:")
-    for name, bins in plan_cover_points():
-        pattern = re.compile(re.escape(name).replace(r"\*", r"\w+") + "$")
-        matched = {k: v for k, v in user.items() if pattern.match(k)}
-        if len(matched) != bins:
-            problems.append(f"cover point {name}: {len(matched)} points built, {bins} planned")
-        if not matched:
-            print(f"  {name:40} not built")
-        for point, hits in sorted(matched.items()):
-            print(f"  {point:40} {hits}")
-            if hits == 0:
-                problems.append(f"cover point {point}: unhit")
+    if COVER_POINT_BLOCK in chosen:
+        print("cover points of the verification plan:")
+        for name, bins in plan_cover_points():
+            pattern = re.compile(re.escape(name).replace(r"\*", r"\w+") + "$")
+            matched = {k: v for k, v in user.items() if pattern.match(k)}
+            if len(matched) != bins:
+                problems.append(f"cover point {name}: {len(matched)} points built, {bins} planned")
+            if not matched:
+                print(f"  {name:40} not built")
+            for point, hits in sorted(matched.items()):
+                print(f"  {point:40} {hits}")
+                if hits == 0:
+                    problems.append(f"cover point {point}: unhit")
+    else:
+        print(f"cover points of the verification plan ({COVER_POINT_BLOCK}): not judged, "
+              f"block {COVER_POINT_BLOCK} not chosen")
     (out_dir / "user_points.txt").write_text(
         "".join(f"{k} {v}\n" for k, v in sorted(user.items())))
     if problems:
         for problem in problems:
             print(f"coverage: FAIL: {problem}")
         sys.exit(1)
-    print("coverage: PASS")
+    print(f"coverage: PASS ({', '.join(chosen)})")
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 3:
-        sys.exit("usage: report.py DATA_DIR OUT_DIR")
-    main(sys.argv[1], sys.argv[2])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data_dir")
+    parser.add_argument("out_dir")
+    parser.add_argument("--block", nargs="+", choices=[name for name, _, _ in BLOCKS],
+                        default=[name for name, _, _ in BLOCKS], help="judge only these blocks")
+    arguments = parser.parse_args()
+    main(arguments.data_dir, arguments.out_dir, arguments.block)
