@@ -29,6 +29,8 @@ UNITS = [
     "cmd_fifo",
     "group_checker",
     "scheduler",
+    "sram_edac_seq",
+    "sram_edac_mem_port",
 ]
 LABEL = re.compile(r"^\s*(p_\w+)\s*:\s*assert\b", re.M)
 FAILED = re.compile(r"failed assertion \S+?\.(p_\w+)")
