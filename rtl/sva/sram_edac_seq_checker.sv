@@ -30,6 +30,8 @@ module sram_edac_seq_checker
     input logic       [ SlotW-1:0] mem_seq_head_slot_i,
     input logic                    wb_mode,
     input logic                    parked,
+    input logic                    wb_req,
+    input logic                    scrub_seq_req_i,
     input logic                    seq_mem_pop_o,
     input logic                    seq_scrub_grant_o,
     input logic                    seq_mem_done_o,
@@ -304,6 +306,14 @@ module sram_edac_seq_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
       !(seq_scrub_grant_o && scrub_last_q && mem_seq_head_valid_i && !idle));
 
+  // The other side of the priority: with no write-back and nothing parked, a
+  // due scrub read is taken at a boundary unless the last operation taken was
+  // a scrub read and a queue head waits.
+  a_scrub_before_head :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      decide && !wb_req && !parked && scrub_seq_req_i &&
+      !(scrub_last_q && mem_seq_head_valid_i && !idle) |-> seq_scrub_grant_o);
+
   // Twin of p_head_wait_bounded.
   a_head_wait_bounded :
   assert property (@(posedge clk_i) disable iff (checks_off) head_wait_q < WaitW'(WaitBound));
@@ -345,6 +355,8 @@ bind sram_edac_seq sram_edac_seq_checker #(
     .mem_seq_head_slot_i (mem_seq_head_slot_i),
     .wb_mode             (seq_state_q.wb_mode),
     .parked              (seq_state_q.parked),
+    .wb_req              (wb_req),
+    .scrub_seq_req_i     (scrub_seq_req_i),
     .seq_mem_pop_o       (seq_mem_pop_o),
     .seq_scrub_grant_o   (seq_scrub_grant_o),
     .seq_mem_done_o      (seq_mem_done_o),

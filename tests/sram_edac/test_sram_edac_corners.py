@@ -14,7 +14,8 @@ from test_sram_edac import sources  # noqa: E402
 
 # group: (tests, parameters, cocotb and random-state seed)
 GROUPS = {
-    "depth4": (["test_read_result_waits_in_slot"], {"ADDR_W": 10, "BANKS": 2, "WBUF_DEPTH": 4}, 4),
+    "depth4": (["test_read_result_waits_in_slot", "test_scrub_due_at_idle_boundary"],
+               {"ADDR_W": 10, "BANKS": 2, "WBUF_DEPTH": 4}, 4),
 }
 
 
