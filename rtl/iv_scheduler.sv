@@ -7,13 +7,16 @@ module iv_scheduler
 #(
     parameter int unsigned CHANNELS = 8,
     parameter int unsigned NREG = 512,
-    parameter int unsigned SLICE = 16
+    parameter int unsigned SLICE = 16,
+    // FIFO level width: counts 0 to 8 entries
+    localparam int unsigned LevelW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Command FIFOs
     input  logic [CHANNELS-1:0] fifo_sched_head_valid_i,
+    input  logic [  LevelW-1:0] fifo_sched_level_i       [CHANNELS],
     input  logic [CHANNELS-1:0] fifo_sched_head_dirty_i,
     input  logic [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
     input  cmd_t                fifo_sched_head_fixed_i  [CHANNELS],
@@ -62,6 +65,7 @@ module iv_scheduler
     input logic [FlagW-1:0] wq_sched_flags_i,
 
     // Front end
+    input  logic         [CHANNELS-1:0] fe_sched_push_i,
     input  logic         [CHANNELS-1:0] fe_sched_resume_i,
     input  logic         [CHANNELS-1:0] fe_sched_flush_i,
     input  logic         [CHANNELS-1:0] fe_sched_clear_flags_i,
@@ -257,7 +261,7 @@ module iv_scheduler
   logic                       resv_en;
   logic        [CHANNELS-1:0] chan_reserved_q;
   logic        [CHANNELS-1:0] resv_take;
-  logic        [CHANNELS-1:0] chan_waiting_next;
+  logic        [CHANNELS-1:0] resv_keep;
   // Age view of the registered candidate.
   logic                       cand_reserved;
   logic        [CHANNELS-1:0] cand_younger_than;
@@ -279,9 +283,10 @@ module iv_scheduler
   logic                       fe_event_mismatch;
 
   // ---------------------------------------------------------------------------
-  // Start arbitration: one candidate a cycle among channels whose head has not
-  // started. An idle channel with a head counts, so a pushed command becomes a
-  // candidate in the cycle it is visible. The channel under check this cycle is
+  // Start arbitration: one candidate a cycle among waiting channels whose head
+  // is valid. A push makes its channel WAITING in the cycle the command is
+  // visible, so it becomes a candidate in that cycle; a head refilled from the
+  // command store joins once it is valid. The channel under check this cycle is
   // skipped: its verdict is applied now and it may no longer be waiting. A
   // channel whose previous context is still in the sequencer is skipped too,
   // so a late progress report can never land on the next command. The group
@@ -376,31 +381,36 @@ module iv_scheduler
   for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_chan
     localparam logic [ChanW-1:0] ChanId = ChanW'(chan_idx);
 
-    chan_ctl_t             ctl_d;
-    logic                  ctl_en;
-    logic                  verdict_hit;
-    logic                  dp_abort_hit;
-    logic                  gs_abort_hit;
-    logic                  start_hit;
-    logic                  reject_hit;
-    logic                  wait_hit;
-    logic                  zero_done;
-    logic                  ctx_hit;
-    logic                  rpt_hit;
-    logic                  abort_hit;
-    logic                  write_hit;
-    logic                  flag_hit;
-    logic                  state_event;
-    logic                  retire_hit;
-    logic                  retire_ok;
-    logic                  retire_abort;
-    logic                  halt_flush;
-    logic                  halt_resume;
-    logic                  running;
-    logic      [StepW-1:0] written_now;
-    logic      [FlagW-1:0] flag_set;
-    logic      [FlagW-1:0] flags_kept;
-    logic      [FlagW-1:0] flags_d;
+    chan_ctl_t               ctl_d;
+    logic                    ctl_en;
+    logic                    verdict_hit;
+    logic                    dp_abort_hit;
+    logic                    gs_abort_hit;
+    logic                    start_hit;
+    logic                    reject_hit;
+    logic                    wait_hit;
+    logic                    zero_done;
+    logic                    ctx_hit;
+    logic                    rpt_hit;
+    logic                    abort_hit;
+    logic                    write_hit;
+    logic                    flag_hit;
+    logic                    state_event;
+    logic                    retire_hit;
+    logic                    retire_ok;
+    logic                    retire_abort;
+    logic                    halt_flush;
+    logic                    halt_resume;
+    logic                    running;
+    logic                    queued_kept;
+    logic                    queued_popped;
+    chan_state_e             state_kept;
+    chan_state_e             state_popped;
+    chan_state_e             state_flushed;
+    logic        [StepW-1:0] written_now;
+    logic        [FlagW-1:0] flag_set;
+    logic        [FlagW-1:0] flags_kept;
+    logic        [FlagW-1:0] flags_d;
 
     assign running = (chan_state_q[chan_idx] == CH_ACTIVE) ||
                      (chan_state_q[chan_idx] == CH_ABORTING);
@@ -428,9 +438,23 @@ module iv_scheduler
     assign retire_ok = retire_hit && !wq_sched_retire_aborted_i;
     assign retire_abort = retire_hit && wq_sched_retire_aborted_i;
 
-    // FLUSH takes precedence over RESUME: both leave the channel idle.
+    // FLUSH takes precedence over RESUME.
     assign halt_flush = fe_sched_flush_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
     assign halt_resume = fe_sched_resume_i[chan_idx] && (chan_state_q[chan_idx] == CH_HALTED);
+
+    // Whether the FIFO holds an entry in the next cycle: with the head kept,
+    // after a pop, and after a flush (which keeps only a push of its cycle).
+    // From the FIFO's level and this cycle's push: the front end pushes only
+    // into a FIFO that is not full, and a push into a queue that would be
+    // empty always goes in. A channel with nothing started, aborting or
+    // halted is WAITING exactly while its FIFO holds entries, also while the
+    // next head is still being refilled from the command store, so STATE
+    // never reads idle with commands queued, nor waiting with none.
+    assign queued_kept = (fifo_sched_level_i[chan_idx] != '0) || fe_sched_push_i[chan_idx];
+    assign queued_popped = (fifo_sched_level_i[chan_idx] > LevelW'(1)) || fe_sched_push_i[chan_idx];
+    assign state_kept = queued_kept ? CH_WAITING : CH_IDLE;
+    assign state_popped = queued_popped ? CH_WAITING : CH_IDLE;
+    assign state_flushed = fe_sched_push_i[chan_idx] ? CH_WAITING : CH_IDLE;
 
     // The write leaving the queue in the retire cycle still counts. A write
     // adds its entry's increment: one register, or a scatter run's elements.
@@ -446,8 +470,7 @@ module iv_scheduler
     assign flags_d = flags_kept | flag_set;
 
     assign start_request[chan_idx] = fifo_sched_head_valid_i[chan_idx] &&
-                                     ((chan_state_q[chan_idx] == CH_IDLE) ||
-                                      (chan_state_q[chan_idx] == CH_WAITING)) &&
+                                     (chan_state_q[chan_idx] == CH_WAITING) &&
                                      !chan_in_seq_q[chan_idx] &&
                                      !(cand_valid_q && (cand_q.chan == ChanId));
     assign slice_request[chan_idx] = (chan_state_q[chan_idx] == CH_ACTIVE) &&
@@ -473,7 +496,7 @@ module iv_scheduler
 
       unique case (chan_state_q[chan_idx])
         CH_IDLE: begin
-          if (fifo_sched_head_valid_i[chan_idx]) begin
+          if (queued_kept) begin
             ctl_d.state = CH_WAITING;
           end
         end
@@ -488,14 +511,14 @@ module iv_scheduler
             ctl_d.written = '0;
             ctl_d.all_issued = 1'b0;
             // A zero count retires at once, with no pool access.
-            ctl_d.state = zero_done ? CH_IDLE : CH_ACTIVE;
+            ctl_d.state = zero_done ? state_popped : CH_ACTIVE;
           end else if (reject_hit) begin
             ctl_d.tag         = fifo_sched_head_fixed_i[chan_idx].tag;
             ctl_d.err_code    = chk_sched_err_i;
             ctl_d.err_tag     = fifo_sched_head_fixed_i[chan_idx].tag;
             ctl_d.err_written = '0;
             ctl_d.state       = CH_HALTED;
-          end else if (!fifo_sched_head_valid_i[chan_idx]) begin
+          end else if (!queued_kept) begin
             ctl_d.state = CH_IDLE;
           end
         end
@@ -506,16 +529,19 @@ module iv_scheduler
             ctl_d.err_written = written_now;
             ctl_d.state       = CH_HALTED;
           end else if (retire_ok) begin
-            // The next head, if any, is visible after the pop: idle for a cycle.
-            ctl_d.state = CH_IDLE;
+            // Commands queued behind it wait, also while the next head is
+            // refilled.
+            ctl_d.state = state_popped;
           end else if (abort_hit) begin
             ctl_d.state      = CH_ABORTING;
             ctl_d.abort_code = dp_abort_hit ? dp_sched_abort_code_i : gs_sched_abort_code_i;
           end
         end
         CH_HALTED: begin
-          if (halt_flush || halt_resume) begin
-            ctl_d.state = CH_IDLE;
+          if (halt_flush) begin
+            ctl_d.state = state_flushed;
+          end else if (halt_resume) begin
+            ctl_d.state = state_kept;
           end
         end
         default: begin
@@ -527,19 +553,20 @@ module iv_scheduler
     // The enables come from registered state and this cycle's inputs, never
     // from the verdict: the verdict is the end of the start-check path and
     // only steers the data of the registers it updates.
-    assign state_event = ((chan_state_q[chan_idx] == CH_IDLE) && fifo_sched_head_valid_i[chan_idx]) ||
-                         ((chan_state_q[chan_idx] == CH_WAITING) &&
-                          !fifo_sched_head_valid_i[chan_idx]) ||
+    assign state_event = ((chan_state_q[chan_idx] == CH_IDLE) && queued_kept) ||
+                         ((chan_state_q[chan_idx] == CH_WAITING) && !queued_kept) ||
                          abort_hit || halt_flush || halt_resume ||
                          (chan_state_q[chan_idx] > CH_HALTED);
     assign ctl_en = ctx_hit || rpt_hit || write_hit || flag_hit ||
                     fe_sched_clear_flags_i[chan_idx] || verdict_hit || retire_hit || state_event;
     // The first WAIT reserves the head's ranges: the checker reads them from
-    // the head itself, which cannot change while the channel waits.
+    // the head itself, which cannot change until it starts or is rejected.
     assign resv_take[chan_idx] = wait_hit && !chan_reserved_q[chan_idx];
-    // A reservation ends when the channel leaves WAITING: START, REJECT or
-    // the head going away.
-    assign chan_waiting_next[chan_idx] = (ctl_d.state == CH_WAITING);
+    // A reservation ends with its head: START, REJECT or the head going
+    // away. A zero count leaves the channel WAITING for the next head, but
+    // its reservation ends.
+    assign resv_keep[chan_idx] = (ctl_d.state == CH_WAITING) && !zero_done &&
+                                 fifo_sched_head_valid_i[chan_idx];
 
     iv_tmr_reg #(
         .WIDTH($bits(chan_ctl_t))
@@ -612,7 +639,7 @@ module iv_scheduler
   end
 
   always_comb begin
-    resv_d.reserved = (chan_reserved_q | resv_take) & chan_waiting_next;
+    resv_d.reserved = (chan_reserved_q | resv_take) & resv_keep;
     resv_d.older = resv_q.older;
     for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
       if (resv_take[chan]) begin

@@ -1,7 +1,8 @@
 // Bound assertions of iv_scheduler: active commands never conflict, a started
 // command never falls back to waiting, reservations follow an age model, at
 // most one context per channel in the sequencer, FIFO pops only on retirement
-// or rejection, WRITTEN and sticky flags follow the write queue; covers.
+// or rejection, WAITING exactly while commands are queued, WRITTEN and sticky
+// flags follow the write queue; covers.
 module iv_scheduler_checker
   import iv_pkg::*;
 #(
@@ -11,6 +12,7 @@ module iv_scheduler_checker
     input logic                        rst_ni,
     input logic                        init_done_i,
     input logic         [CHANNELS-1:0] fifo_sched_head_valid_i,
+    input logic         [         3:0] fifo_sched_level_i       [CHANNELS],
     input cmd_t                        fifo_sched_head_fixed_i  [CHANNELS],
     input logic         [CHANNELS-1:0] fifo_sched_head_dirty_i,
     input logic         [CHANNELS-1:0] fifo_sched_head_ecc_err_i,
@@ -47,6 +49,7 @@ module iv_scheduler_checker
     input logic                        wq_sched_flag_valid_i,
     input logic         [   ChanW-1:0] wq_sched_flag_chan_i,
     input logic         [   FlagW-1:0] wq_sched_flags_i,
+    input logic         [CHANNELS-1:0] fe_sched_push_i,
     input logic         [CHANNELS-1:0] fe_sched_resume_i,
     input logic         [CHANNELS-1:0] fe_sched_flush_i,
     input logic         [CHANNELS-1:0] fe_sched_clear_flags_i,
@@ -172,6 +175,7 @@ module iv_scheduler_checker
   cmd_t         [   CHANNELS-1:0]               head_now;
   chan_status_t [   CHANNELS-1:0]               status_now;
   logic         [   CHANNELS-1:0]               running;
+  logic         [   CHANNELS-1:0]               fifo_queued;
   logic         [   CHANNELS-1:0]               verdict_hit;
   logic         [   CHANNELS-1:0]               start_hit;
   logic         [   CHANNELS-1:0]               reject_hit;
@@ -250,6 +254,7 @@ module iv_scheduler_checker
     assign status_now[chan_idx] = sched_fe_status_o[chan_idx];
     assign running[chan_idx] = (chan_state_q[chan_idx] == CH_ACTIVE) ||
         (chan_state_q[chan_idx] == CH_ABORTING);
+    assign fifo_queued[chan_idx] = (fifo_sched_level_i[chan_idx] != '0);
     assign verdict_hit[chan_idx] = verdict_live && (sched_chk_chan_o == ChanId);
     assign start_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_START);
     assign reject_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_REJECT);
@@ -395,8 +400,8 @@ module iv_scheduler_checker
   end
 
   // Pick and check: a channel is eligible for the pick while its head is
-  // valid, it is idle or waiting, it has no context in the sequencer and it
-  // is not the candidate under check; the pick of cycle t is checked in t+1.
+  // valid, it is waiting, it has no context in the sequencer and it is not
+  // the candidate under check; the pick of cycle t is checked in t+1.
   // Registered views of the pick cycle let the check-cycle properties look
   // back across the edge without temporal operators on array elements.
   logic        [   CHANNELS-1:0] pick_eligible;
@@ -412,8 +417,8 @@ module iv_scheduler_checker
 
   for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_pick_view
     assign pick_eligible[chan_idx] = fifo_sched_head_valid_i[chan_idx] &&
-        ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) &&
-        !chan_in_seq_q[chan_idx] && !(sched_chk_valid_o && cand_self[chan_idx]);
+        (state_now[chan_idx] == CH_WAITING) && !chan_in_seq_q[chan_idx] &&
+        !(sched_chk_valid_o && cand_self[chan_idx]);
     // A start with steps to run; a zero count retires in its start cycle.
     assign start_live[chan_idx] = start_hit[chan_idx] && !chk_sched_zero_i;
     assign wait_hit[chan_idx] = verdict_hit[chan_idx] && (chk_sched_verdict_i == CHK_WAIT);
@@ -503,8 +508,8 @@ module iv_scheduler_checker
       ((pick_eligible & fifo_sched_head_dirty_i & ~fifo_sched_head_ecc_err_i) == '0) |->
       sched_chk_pick_valid_o);
 
-  // The candidate was eligible when picked: idle or waiting with a valid
-  // head, so no abort, retire or halt could touch it between pick and check.
+  // The candidate was eligible when picked: waiting with a valid head, so no
+  // abort, retire or halt could touch it between pick and check.
   a_cand_was_eligible :
   assert property (@(posedge clk_i) disable iff (checks_off)
       sched_chk_valid_o |-> (32'(sched_chk_chan_o) < CHANNELS) &&
@@ -632,10 +637,13 @@ module iv_scheduler_checker
         (state_now[chan_idx] == CH_ABORTING) && !retire_hit[chan_idx] |=>
         (state_now[chan_idx] == CH_ABORTING));
 
+    // A retired command leaves its channel idle or waiting, as its FIFO
+    // says (a_waiting_iff_queued).
     a_retire_done :
     assert property (@(posedge clk_i) disable iff (checks_off)
         running[chan_idx] && retire_hit[chan_idx] && !wq_sched_retire_aborted_i |=>
-        (state_now[chan_idx] == CH_IDLE) && sched_fe_done_o[chan_idx]);
+        ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) &&
+        sched_fe_done_o[chan_idx]);
 
     a_retire_aborted :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -645,11 +653,20 @@ module iv_scheduler_checker
         (status_now[chan_idx].err_tag == tag_prev_q[chan_idx]) &&
         (status_now[chan_idx].err_written == written_with_event_prev_q[chan_idx]));
 
-    // A queued head is seen the cycle it appears.
+    // A push wakes an idle channel in the cycle its command is visible.
     a_idle_wakes :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        (state_now[chan_idx] == CH_IDLE) && fifo_sched_head_valid_i[chan_idx] |=>
+        (state_now[chan_idx] == CH_IDLE) && fe_sched_push_i[chan_idx] |=>
         (state_now[chan_idx] == CH_WAITING));
+
+    // STATE tells a queued FIFO from an empty one in every cycle: a channel
+    // with nothing started, aborting or halted is WAITING exactly while its
+    // FIFO holds entries (a head still refilled from the command store
+    // counts), never idle with commands queued, never waiting with none.
+    a_waiting_iff_queued :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) |->
+        ((state_now[chan_idx] == CH_WAITING) == fifo_queued[chan_idx]));
 
     // A halted channel stays halted until RESUME or FLUSH.
     a_halted_holds :
@@ -657,11 +674,12 @@ module iv_scheduler_checker
         (state_now[chan_idx] == CH_HALTED) && !fe_sched_resume_i[chan_idx] &&
         !fe_sched_flush_i[chan_idx] |=> (state_now[chan_idx] == CH_HALTED));
 
+    // RESUME or FLUSH leaves the channel idle or waiting, as its FIFO says.
     a_halted_leaves :
     assert property (@(posedge clk_i) disable iff (checks_off)
         (state_now[chan_idx] == CH_HALTED) &&
         (fe_sched_resume_i[chan_idx] || fe_sched_flush_i[chan_idx]) |=>
-        (state_now[chan_idx] == CH_IDLE));
+        ((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)));
 
     a_flush_halted :
     assert property (@(posedge clk_i) disable iff (checks_off)
@@ -699,12 +717,13 @@ module iv_scheduler_checker
         (status_now[chan_idx].tag == cand_tag_prev_q) &&
         (status_now[chan_idx].next_step == '0) && (status_now[chan_idx].written == '0));
 
-    // A zero count retires at once; any other start runs.
+    // A zero count retires at once, leaving the channel idle or waiting for
+    // the commands queued behind it; any other start runs.
     a_start_state :
     assert property (@(posedge clk_i) disable iff (checks_off)
         start_hit[chan_idx] |=> (chk_info_prev_q.nsteps == '0) ?
-        ((state_now[chan_idx] == CH_IDLE) && sched_fe_done_o[chan_idx]) :
-        (state_now[chan_idx] == CH_ACTIVE));
+        (((state_now[chan_idx] == CH_IDLE) || (state_now[chan_idx] == CH_WAITING)) &&
+         sched_fe_done_o[chan_idx]) : (state_now[chan_idx] == CH_ACTIVE));
 
     // An uncorrectable operand of the running command aborts it.
     a_abort_taken :
@@ -835,8 +854,9 @@ module iv_scheduler_checker
   // checker's p_started_never_stalled. a_twin_slice_round_robin twins
   // p_slice_round_robin: a channel that wants a slice waits for at most
   // CHANNELS - 1 other slices (a two-copy upset of the slice pointer, a fault
-  // test outside the single-upset model, may break it). The start-pick and
-  // offer bounds of the no-hang argument have no twin here.
+  // test outside the single-upset model, may break it). a_waiting_iff_queued
+  // twins p_waiting_iff_queued. The start-pick and offer bounds of the
+  // no-hang argument have no twin here.
   logic [3:0] twin_slice_wait_q[CHANNELS];
 
   for (genvar chan_idx = 0; chan_idx < CHANNELS; chan_idx++) begin : gen_twin_rr

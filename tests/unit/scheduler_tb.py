@@ -6,7 +6,10 @@ ranges reserved, aged from its first WAIT); starts and slices are checked for
 round-robin fairness; status, events and FIFO pops against the bench's
 channel model. The write queue model carries each entry's WRITTEN increment
 and sticky flags; aborts come from the datapath or the gather/scatter unit,
-both in one cycle for two channels. Plusarg stimulus_seed offsets every
+both in one cycle for two channels. The FIFO model drives the level and
+the push beside the head, and a pop with entries behind hides the head for a
+refill of five or more cycles, as the command store does; STATE is compared
+in every cycle. Plusarg stimulus_seed offsets every
 test's seed; plusarg cross_source=1 lets either abort source name any
 command and element-wise entries carry flags too (the scheduler treats its
 two abort inputs and every entry's flags alike), cross_source=0 keeps to
@@ -30,6 +33,8 @@ MAX_CYCLES = 120000
 VLEN = 64
 WQ_DEPTH = 8
 FIFO_DEPTH = 4
+LEVEL_BITS = 4
+REFILL_CYCLES = (5, 9)  # a pop with entries behind: the next head is valid after this
 EVENT_WINDOW = 2  # an event answers within two cycles (the spec's status budget)
 
 VERDICT = {0: "wait", 1: "start", 2: "reject"}
@@ -130,6 +135,8 @@ class ChannelModel:
     def __init__(self):
         self.fifo = deque()
         self.program = deque()   # commands software will push
+        self.pushing = None      # the command pushed in the next cycle
+        self.refill_until = 0    # the head is hidden by a refill before this cycle
         self.active = None       # started command, until it retires
         self.aborting = False
         self.halted = False
@@ -157,6 +164,9 @@ class ChannelModel:
         if self.active is not None:
             return CH_ACTIVE
         return CH_WAITING if self.fifo else CH_IDLE
+
+    def head_valid(self, cycle):
+        return bool(self.fifo) and cycle >= self.refill_until
 
 
 class SchedBench:
@@ -203,6 +213,13 @@ class SchedBench:
         self.upset_rate = 0.0
         self.flip_mask = 0
         self.prev_flip_mask = 0
+        # Chance that a FLUSH comes with a push in its cycle (kept as the
+        # only entry).
+        self.flush_with_push = 0.0
+        self.push_rate = 0.3      # chance a cycle that software pushes its next command
+        self.push_with_retire = 0.0  # chance of a push in the cycle the only entry retires
+        self.driven_valid = 0
+        self.driven_push = 0
 
     def count(self, key):
         self.stats[key] = self.stats.get(key, 0) + 1
@@ -212,7 +229,8 @@ class SchedBench:
         # Reset is asserted before the first evaluation, so no edge of the
         # random initial state is ever seen out of reset.
         dut.rst_ni.value = Immediate(0)
-        for name in ("fifo_sched_head_valid_i", "fifo_sched_head_flat_i", "fifo_sched_head_ecc_err_i",
+        for name in ("fifo_sched_head_valid_i", "fifo_sched_level_flat_i", "fe_sched_push_i",
+                     "fifo_sched_head_flat_i", "fifo_sched_head_ecc_err_i",
                      "fifo_sched_head_flip_flat_i", "dp_sched_abort_code_i", "gs_sched_abort_code_i",
                      "seq_sched_ctx_ready_i", "seq_sched_rpt_valid_i", "seq_sched_rpt_i",
                      "dp_sched_abort_valid_i", "dp_sched_abort_chan_i", "gs_sched_abort_valid_i",
@@ -276,12 +294,21 @@ class SchedBench:
         valid = 0
         heads = 0
         ecc = 0
+        levels = 0
+        push = 0
         for index, ch in enumerate(self.chan):
-            if ch.fifo:
+            if ch.head_valid(self.cycle):
                 valid |= 1 << index
                 heads |= ch.fifo[0].word << (index * CMD_BITS)
                 ecc |= int(ch.fifo[0].ecc) << index
+            levels |= len(ch.fifo) << (index * LEVEL_BITS)
+            if ch.pushing is not None:
+                push |= 1 << index
+        self.driven_valid = valid
+        self.driven_push = push
         dut.fifo_sched_head_valid_i.value = valid
+        dut.fifo_sched_level_flat_i.value = levels
+        dut.fe_sched_push_i.value = push
         dut.fifo_sched_head_flat_i.value = heads
         self.flip_mask = 0
         if valid and self.rng.random() < self.upset_rate:
@@ -362,12 +389,16 @@ class SchedBench:
             # leaves the queue, cleared the cycle after CLEAR_FLAGS.
             assert status["flags"] == ch.flags, (
                 f"{where}: channel {index} sticky flags {status['flags']}, expected {ch.flags}")
-            if self.cycle < ch.quiet_until:
-                continue
+            # So is STATE: WAITING exactly while commands are queued and none
+            # is started or halted, also while the next head is refilled.
             want_state = ch.state()
             assert status["state"] == want_state, (
                 f"{where}: channel {index} state {STATE_NAMES[status['state']] if status['state'] < 5 else status['state']}, "
-                f"expected {STATE_NAMES[want_state]}")
+                f"expected {STATE_NAMES[want_state]} (FIFO level {len(ch.fifo)})")
+            if want_state == CH_WAITING and not (self.driven_valid >> index) & 1:
+                self.count("waiting during a refill")
+            if self.cycle < ch.quiet_until:
+                continue
             assert status["tag"] == ch.tag, f"{where}: channel {index} tag {status['tag']}, expected {ch.tag}"
             assert (status["err_code"], status["err_tag"], status["err_written"]) == (
                 ch.err_code, ch.err_tag, ch.err_written), (
@@ -474,21 +505,39 @@ class SchedBench:
             if kind == "resume":
                 ch.halted = False
                 self.count("resume")
+                if ch.fifo:
+                    self.count("resume with entries queued")
             elif kind == "flush":
                 ch.halted = False
                 self.expect_event(chan, "flush")
                 self.count("flush")
             self.quiet(chan)
-        # The DUT's FIFO pops and flushes, sequencer handshake, events.
+        # The DUT's FIFO pops and flushes, then this cycle's pushes; a pop
+        # with entries behind hides the head for the refill, a push into a
+        # queue that is otherwise empty is the head in the next cycle.
         for index, ch in enumerate(self.chan):
+            pushed = (self.driven_push >> index) & 1
             if (out["sched_fifo_pop_o"] >> index) & 1:
                 self.observe_event(index, "pop")
-                assert ch.fifo, f"{where}: channel {index} popped an empty FIFO"
+                assert (self.driven_valid >> index) & 1, (
+                    f"{where}: channel {index} popped without a valid head")
+                if len(ch.fifo) > 1:
+                    ch.refill_until = self.cycle + self.rng.randint(*REFILL_CYCLES)
+                    self.count("pop with entries behind")
+                elif pushed:
+                    self.count("push with the pop of the only entry")
                 ch.fifo.popleft()
                 self.quiet(index)
             if (out["sched_fifo_flush_o"] >> index) & 1:
                 self.observe_event(index, "flush")
                 ch.fifo.clear()
+                ch.refill_until = 0
+                if pushed:
+                    self.count("push with a flush")
+                self.quiet(index)
+            if pushed:
+                ch.fifo.append(ch.pushing)
+                ch.pushing = None
                 self.quiet(index)
             if (out["sched_fe_done_o"] >> index) & 1:
                 self.observe_event(index, "done")
@@ -550,6 +599,8 @@ class SchedBench:
                 ch.retired.append(head)
                 head.retired_cycle = self.cycle
                 self.count("zero-count")
+                if len(ch.fifo) > 1:
+                    self.count("zero-count with entries behind")
             else:
                 ch.active = head
                 ch.progress = 0
@@ -580,6 +631,8 @@ class SchedBench:
             self.schedule_release(chan)
         else:
             self.expect_event(chan, "done")
+            if len(ch.fifo) > 1:
+                self.count("retire with entries behind")
         self.expect_event(chan, "pop")
         ch.active = None
         ch.aborting = False
@@ -636,7 +689,8 @@ class SchedBench:
         before any other channel is offered twice."""
         presented = out["sched_chk_chan_o"] if out["sched_chk_valid_o"] else None
         for index, ch in enumerate(self.chan):
-            eligible = ch.state() == CH_WAITING and self.init_done
+            eligible = (ch.state() == CH_WAITING and self.init_done
+                        and (self.driven_valid >> index) & 1)
             if not eligible:
                 ch.eligible_since = None
                 ch.others_presented = 0
@@ -657,17 +711,20 @@ class SchedBench:
     # ------------------------------------------------------------------------
     def advance(self, out):
         rng = self.rng
-        # Software pushes its program and releases halts.
+        # Software pushes its program (in the next cycle) and releases halts.
         for index, ch in enumerate(self.chan):
-            if ch.program and len(ch.fifo) < FIFO_DEPTH and rng.random() < 0.3:
-                ch.fifo.append(ch.program.popleft())
-                self.quiet(index)
+            if (ch.program and ch.pushing is None and len(ch.fifo) < FIFO_DEPTH
+                    and rng.random() < self.push_rate):
+                ch.pushing = ch.program.popleft()
             release = self.halt_release.get(index)
             if release is not None and self.cycle >= release and ch.halted:
                 del self.halt_release[index]
                 policy = self.halt_policy if self.halt_policy != "mixed" else rng.choice(
                     ["resume", "flush"])
                 self.fe_pulses.append((index, policy))
+                if (policy == "flush" and ch.program and ch.pushing is None
+                        and len(ch.fifo) < FIFO_DEPTH and rng.random() < self.flush_with_push):
+                    ch.pushing = ch.program.popleft()
             if rng.random() < 0.01:
                 self.fe_pulses.append((index, "clear"))
         # Sequencer: one step a cycle at most, SLICE steps a slice.
@@ -735,6 +792,12 @@ class SchedBench:
                 self.wq_events.append({"write": head["write"], "inc": head["inc"],
                                        "flags": head["flags"], "chan": head["chan"],
                                        "retire": head["aborted"] if head["last"] else None})
+        # Software may push in the cycle its channel's only entry retires.
+        for event in self.wq_events:
+            ch = self.chan[event["chan"]]
+            if (event["retire"] is not None and len(ch.fifo) == 1 and ch.program
+                    and ch.pushing is None and rng.random() < self.push_with_retire):
+                ch.pushing = ch.program.popleft()
 
     def pick_aborts(self):
         """Abort events to drive this cycle, at most one a source. In pairing
@@ -764,7 +827,8 @@ class SchedBench:
             self.cur["count"] = 0
 
     def busy(self):
-        return (any(ch.program or ch.fifo or ch.active is not None for ch in self.chan)
+        return (any(ch.program or ch.fifo or ch.pushing is not None or ch.active is not None
+                    for ch in self.chan)
                 or self.halt_release or self.fe_pulses or self.pipeline or self.wq or self.wq_events
                 or self.reports or self.expect or self.pending_aborts)
 
@@ -1285,3 +1349,37 @@ async def head_upsets_cancel_decisions(dut):
     assert bench.stats.get("check cancelled", 0) >= 5, bench.stats
     assert bench.stats.get("verdict/wait/0", 0) >= 5, bench.stats
     assert bench.stats.get("abort", 0) >= bench.channels, bench.stats
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def state_waiting_while_queued(dut):
+    """STATE reads WAITING in every cycle a channel's FIFO holds commands and
+    none is started or halted, and IDLE only when the FIFO is empty: after a
+    retirement, a zero-count command and a RESUME with commands queued behind
+    (the next head hidden by its refill), after a FLUSH with a push in its
+    cycle, and with a push in the cycle the only entry retires."""
+    rng = random.Random(14 + stimulus_seed_plusarg())
+    bench = SchedBench(dut, rng)
+    await bench.start()
+    bench.halt_policy = "mixed"
+    bench.halt_delay = (2, 12)
+    bench.flush_with_push = 1.0
+    bench.push_with_retire = 0.5
+    bench.push_rate = 0.1
+    for chan in range(bench.channels):
+        base, span = channel_region(bench, chan)
+        for _ in range(24):
+            kind = rng.choice(["short", "short", "zero", "zero", "illegal"])
+            if kind == "zero":
+                word = command(rng, base, span, count=0)
+            elif kind == "illegal":
+                word = command(rng, base, span, opcode=63)
+            else:
+                word = command(rng, base, span, nregs=rng.randint(1, 2))
+            bench.chan[chan].program.append(Command(word))
+    await bench.run()
+    dut._log.info(f"stats {bench.stats}")
+    for key in ("waiting during a refill", "retire with entries behind",
+                "zero-count with entries behind", "resume with entries queued", "push with a flush",
+                "push with the pop of the only entry"):
+        assert bench.stats.get(key, 0) > 0, f"never saw {key}: {bench.stats}"

@@ -9,12 +9,14 @@ module tb_scheduler
     parameter int unsigned SLICE = 16,
     localparam int unsigned CmdW = $bits(cmd_t),
     localparam int unsigned InfoW = $bits(cmd_info_t),
-    localparam int unsigned StatusW = $bits(chan_status_t)
+    localparam int unsigned StatusW = $bits(chan_status_t),
+    localparam int unsigned LevelW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
     // Command FIFOs
     input logic [CHANNELS-1:0] fifo_sched_head_valid_i,
+    input logic [CHANNELS*LevelW-1:0] fifo_sched_level_flat_i,
     input logic [CHANNELS*CmdW-1:0] fifo_sched_head_flat_i,
     // Bits flipped in the raw head register this cycle (an upset the FIFO
     // corrects in place); the corrected head is fifo_sched_head_flat_i
@@ -56,6 +58,7 @@ module tb_scheduler
     input logic [ChanW-1:0] wq_sched_flag_chan_i,
     input logic [FlagW-1:0] wq_sched_flags_i,
     // Front end
+    input logic [CHANNELS-1:0] fe_sched_push_i,
     input logic [CHANNELS-1:0] fe_sched_resume_i,
     input logic [CHANNELS-1:0] fe_sched_flush_i,
     input logic [CHANNELS-1:0] fe_sched_clear_flags_i,
@@ -84,6 +87,7 @@ module tb_scheduler
 
   cmd_t                        fifo_heads         [CHANNELS];
   cmd_t                        raw_heads          [CHANNELS];
+  logic         [  LevelW-1:0] fifo_levels        [CHANNELS];
   logic         [CHANNELS-1:0] head_dirty;
   cmd_ranges_t                 obs_ranges         [CHANNELS];
   logic                        zero_count;
@@ -100,6 +104,7 @@ module tb_scheduler
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_flatten
     assign fifo_heads[chan] = fifo_sched_head_flat_i[chan*CmdW+:CmdW];
+    assign fifo_levels[chan] = fifo_sched_level_flat_i[chan*LevelW+:LevelW];
     assign raw_heads[chan] = fifo_heads[chan] ^ fifo_sched_head_flip_flat_i[chan*CmdW+:CmdW];
     assign head_dirty[chan] = |fifo_sched_head_flip_flat_i[chan*CmdW+:CmdW];
     assign sched_dp_info_flat_o[chan*InfoW+:InfoW] = dp_info[chan];
@@ -118,6 +123,7 @@ module tb_scheduler
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .fifo_sched_head_valid_i  (fifo_sched_head_valid_i),
+      .fifo_sched_level_i       (fifo_levels),
       .fifo_sched_head_dirty_i  (head_dirty),
       .fifo_sched_head_ecc_err_i(fifo_sched_head_ecc_err_i),
       .fifo_sched_head_fixed_i  (fifo_heads),
@@ -156,6 +162,7 @@ module tb_scheduler
       .wq_sched_flag_valid_i    (wq_sched_flag_valid_i),
       .wq_sched_flag_chan_i     (wq_sched_flag_chan_i),
       .wq_sched_flags_i         (wq_sched_flags_i),
+      .fe_sched_push_i          (fe_sched_push_i),
       .fe_sched_resume_i        (fe_sched_resume_i),
       .fe_sched_flush_i         (fe_sched_flush_i),
       .fe_sched_clear_flags_i   (fe_sched_clear_flags_i),

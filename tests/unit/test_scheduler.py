@@ -54,4 +54,4 @@ def test_scheduler(channels, nreg, slice_steps, cross_source):
         seed=700 + channels + slice_steps + 13 * (1 - cross_source),
         plusargs=[f"+stimulus_seed={1000 * cross_source}", f"+cross_source={cross_source}"],
     )
-    assert cocotb_tests_run(name) == 13
+    assert cocotb_tests_run(name) == 14

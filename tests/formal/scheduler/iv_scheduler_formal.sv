@@ -1,7 +1,7 @@
 // Formal wrapper of iv_scheduler: one context per channel in the sequencer,
-// round-robin slices and starts (bounded counters), against models of the
-// FIFOs and the sequencer; the checker's verdicts and the write queue's
-// events are free.
+// round-robin slices and starts (bounded counters), STATE against the FIFO
+// level, against models of the FIFOs and the sequencer; the checker's
+// verdicts and the write queue's events are free.
 module iv_scheduler_formal
   import iv_pkg::*;
 #(
@@ -13,6 +13,7 @@ module iv_scheduler_formal
     input logic                        rst_ni,
     input logic         [CHANNELS-1:0] push_i,
     input cmd_t                        push_cmd_i         [CHANNELS],
+    input logic         [CHANNELS-1:0] refill_done_i,
     input logic         [CHANNELS-1:0] head_ecc_err_i,
     input chk_verdict_e                chk_verdict_i,
     input err_e                        chk_err_i,
@@ -53,10 +54,16 @@ module iv_scheduler_formal
   localparam int unsigned StartBound = CHANNELS;
   localparam int unsigned SliceBound = CHANNELS * (RptBound + 1) + 1;
   localparam int unsigned CycleW = 6;
+  localparam int unsigned LevelW = 4;
+  localparam int unsigned FifoDepth = 3;
 
-  // FIFO model: a head per channel, held from its push to its pop or flush.
-  logic         [CHANNELS-1:0] head_valid_q;
+  // FIFO model: a level and a head per channel; the head is valid while
+  // entries are queued and no refill runs.
+  logic         [  LevelW-1:0] level_q             [CHANNELS];
+  logic         [CHANNELS-1:0] refill_q;
+  logic         [CHANNELS-1:0] head_valid;
   cmd_t                        head_q              [CHANNELS];
+  logic         [CHANNELS-1:0] fifo_push;
   logic         [CHANNELS-1:0] fifo_pop;
   logic         [CHANNELS-1:0] fifo_flush;
 
@@ -91,9 +98,10 @@ module iv_scheduler_formal
   ) dut (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .fifo_sched_head_valid_i  (head_valid_q),
+      .fifo_sched_head_valid_i  (head_valid),
+      .fifo_sched_level_i       (level_q),
       .fifo_sched_head_dirty_i  ('0),
-      .fifo_sched_head_ecc_err_i(head_ecc_err_i & head_valid_q),
+      .fifo_sched_head_ecc_err_i(head_ecc_err_i & head_valid),
       .fifo_sched_head_fixed_i  (head_q),
       .sched_fifo_pop_o         (fifo_pop),
       .sched_fifo_flush_o       (fifo_flush),
@@ -130,6 +138,7 @@ module iv_scheduler_formal
       .wq_sched_flag_valid_i    (wq_flag_valid_i),
       .wq_sched_flag_chan_i     (wq_flag_chan_i),
       .wq_sched_flags_i         (wq_flags_i),
+      .fe_sched_push_i          (fifo_push),
       .fe_sched_resume_i        (fe_resume_i),
       .fe_sched_flush_i         (fe_flush_i),
       .fe_sched_clear_flags_i   (fe_clear_flags_i),
@@ -141,21 +150,49 @@ module iv_scheduler_formal
       .tmr_mismatch_o           (tmr_mismatch_unused)
   );
 
-  // FIFO model: a push fills an empty head (a push behind a head is queued
-  // and shows after the pop, which the model folds into a later push).
+  // FIFO model (iv_cmd_fifo, command store): the front end pushes only into
+  // a FIFO that is not full. A push into an empty FIFO, beside the pop of
+  // its only entry or in a flush cycle is the head in the next cycle; a pop
+  // with entries behind starts a refill that ends after a free number of
+  // cycles with the next head (its fields are free: the model takes the
+  // push input of that cycle). A flush keeps only its cycle's push; a pop
+  // without a valid head or in a flush cycle is ignored.
+  logic [CHANNELS-1:0] pop_accept;
+  logic [CHANNELS-1:0] head_free;
+
+  always_comb begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      head_valid[chan] = (level_q[chan] != '0) && !refill_q[chan];
+      fifo_push[chan] = push_i[chan] && (level_q[chan] != LevelW'(FifoDepth));
+      pop_accept[chan] = fifo_pop[chan] && head_valid[chan] && !fifo_flush[chan];
+      head_free[chan] = fifo_flush[chan] || (level_q[chan] == '0) ||
+          ((level_q[chan] == LevelW'(1)) && pop_accept[chan]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= '0;
+      refill_q <= '0;
       for (int chan = 0; chan < CHANNELS; chan++) begin
-        head_q[chan] <= '0;
+        level_q[chan] <= '0;
+        head_q[chan]  <= '0;
       end
     end else begin
       for (int chan = 0; chan < CHANNELS; chan++) begin
-        if (fifo_pop[chan] || fifo_flush[chan]) begin
-          head_valid_q[chan] <= 1'b0;
-        end else if (!head_valid_q[chan] && push_i[chan]) begin
-          head_valid_q[chan] <= 1'b1;
-          head_q[chan]       <= push_cmd_i[chan];
+        if (fifo_flush[chan]) begin
+          level_q[chan] <= LevelW'(fifo_push[chan]);
+        end else begin
+          level_q[chan] <= level_q[chan] + LevelW'(fifo_push[chan]) - LevelW'(pop_accept[chan]);
+        end
+        if (fifo_flush[chan]) begin
+          refill_q[chan] <= 1'b0;
+        end else if (pop_accept[chan] && (level_q[chan] > LevelW'(1))) begin
+          refill_q[chan] <= 1'b1;
+        end else if (refill_done_i[chan]) begin
+          refill_q[chan] <= 1'b0;
+        end
+        if ((head_free[chan] && fifo_push[chan]) || (refill_q[chan] && refill_done_i[chan])) begin
+          head_q[chan] <= push_cmd_i[chan];
         end
       end
     end
@@ -293,6 +330,7 @@ module iv_scheduler_formal
 
   logic one_ctx_per_channel;
   logic in_seq_matches;
+  logic waiting_iff_queued;
   logic slice_rr;
   logic start_rr;
   logic start_bounded;
@@ -301,6 +339,7 @@ module iv_scheduler_formal
   always_comb begin
     one_ctx_per_channel = 1'b1;
     in_seq_matches = 1'b1;
+    waiting_iff_queued = 1'b1;
     slice_rr = 1'b1;
     start_rr = 1'b1;
     start_bounded = 1'b1;
@@ -308,6 +347,10 @@ module iv_scheduler_formal
     for (int chan = 0; chan < CHANNELS; chan++) begin
       one_ctx_per_channel = one_ctx_per_channel && (held[chan] <= 2'd1);
       in_seq_matches = in_seq_matches && (dut.chan_in_seq_q[chan] == (held[chan] != '0));
+      // Idle or waiting: WAITING exactly while the FIFO holds entries.
+      waiting_iff_queued = waiting_iff_queued &&
+          (((dut.chan_state_q[chan] != CH_IDLE) && (dut.chan_state_q[chan] != CH_WAITING)) ||
+           ((dut.chan_state_q[chan] == CH_WAITING) == (level_q[chan] != '0)));
       slice_rr = slice_rr && (slice_wait_q[chan] <= WaitW'(CHANNELS - 1));
       start_rr = start_rr && (start_wait_q[chan] <= WaitW'(CHANNELS - 1));
       start_bounded = start_bounded && (start_cycles_q[chan] < CycleW'(StartBound));
@@ -321,6 +364,7 @@ module iv_scheduler_formal
       p_one_slice_per_channel : assert (one_ctx_per_channel);
       p_offer_not_in_seq : assert (!ctx_valid || (held[ctx.chan] == '0));
       p_in_seq_matches : assert (in_seq_matches);
+      p_waiting_iff_queued : assert (waiting_iff_queued);
       p_slice_round_robin : assert (slice_rr);
       p_start_round_robin : assert (start_rr);
       p_no_hang_start_pick : assert (start_bounded);
