@@ -216,9 +216,9 @@ too: it shortened some gathers' ends by a cycle but left random scatters
 without reads to fill the walk's cycles at the end, and it is not used.
 
 The write queue has priority over the unit at the port, so a scatter merge
-read is granted only when the write queue is empty; the walk then has the
-next runs' reads, or the fetch its front reads, ready for the cycles the
-assembly waits on it.
+read is granted only when the write queue and the bus window are idle; the
+walk then has the next runs' reads, or the fetch its front reads, ready for
+the cycles the assembly waits on it.
 
 Idle port cycles
 ================
@@ -336,7 +336,11 @@ Aborts and credits
 
 * A credit is taken at each commit (gather: a register's last chunk; scatter:
   a run's end, the flush, a poisoned word). The commit and its merge read are
-  in the same cycle, so a run's credit is held before its read.
+  in the same cycle, so a run's credit is held before its read. A commit also
+  needs no pool window request at the port (``fe_gs_win_req_i``, the front
+  end's request flop): the write queue outranks the bus, so commits from
+  words already held would refill it in every cycle the bus waits. The walk
+  then waits as it does for a credit.
 * A poisoned index word, or a poisoned scatter source word at its register's
   first element, makes the walk commit the marker unit and stop the slice.
   A scatter run that the element ends is closed and written first. An index

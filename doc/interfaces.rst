@@ -190,7 +190,9 @@ iv_group_checker #(CHANNELS, NREG)
 
 iv_scheduler #(CHANNELS, NREG, SLICE)
   FIFOs: ``input [CHANNELS-1:0] fifo_sched_head_valid_i``, ``input cmd_t
-  fifo_sched_head_i [CHANNELS]``, ``input [CHANNELS-1:0]
+  fifo_sched_head_i [CHANNELS]``, ``input [3:0] fifo_sched_level_i
+  [CHANNELS]`` (each FIFO's ``fifo_fe_level_o``, so the state follows the
+  queue while a head is refilled), ``input [CHANNELS-1:0]
   fifo_sched_head_ecc_err_i``, ``output [CHANNELS-1:0] sched_fifo_pop_o``,
   ``output [CHANNELS-1:0] sched_fifo_flush_o``.
   Checker: the pick (``output sched_chk_pick_valid_o``, ``output
@@ -214,7 +216,8 @@ iv_scheduler #(CHANNELS, NREG, SLICE)
   ``input wq_sched_flag_valid_i``, ``input [2:0] wq_sched_flag_chan_i``,
   ``input [1:0] wq_sched_flags_i`` (ORed into the channel's sticky flags
   while it runs; a newly set flag is a FLAG event).
-  Front end: ``input [CHANNELS-1:0] fe_sched_resume_i``,
+  Front end: ``input [CHANNELS-1:0] fe_sched_push_i`` (the push pulses),
+  ``input [CHANNELS-1:0] fe_sched_resume_i``,
   ``fe_sched_flush_i``, ``fe_sched_clear_flags_i`` (pulses),
   ``output chan_status_t sched_fe_status_o [CHANNELS]``, ``output
   [CHANNELS-1:0] sched_fe_done_o``, ``sched_fe_error_o``,
@@ -256,7 +259,9 @@ iv_gs_unit #(CHANNELS, NREG, SLICE)
   aborted; when it falls without a done the unit abandons the slice at once),
   ``input seq_gs_pre_live_i`` (a live preload waits), ``input
   seq_gs_credit_avail_i`` (the sequencer's credit counter is not zero),
-  ``output gs_seq_credit_take_o`` (one credit, only while avail),
+  ``output gs_seq_credit_take_o`` (one credit, only while avail and no window
+  request), ``input fe_gs_win_req_i`` (the front end's pool window request,
+  the flop the arbiter sees; no write unit commits while it is high),
   ``output gs_seq_done_o`` (one cycle, while run: the slice is over and
   nothing more is issued or committed for it), ``output [12:0]
   gs_seq_next_step_o``, ``output gs_seq_all_issued_o`` (with done).

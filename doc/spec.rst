@@ -280,7 +280,8 @@ pool window read of an uncorrectable word          ERR_O, counted and logged
 =================================================  ===================================================
 
 A halted channel keeps its queued commands and starts none until software
-writes RESUME (start the next) or FLUSH (drop the queue, go idle) in CONTROL.
+writes RESUME (start the next) or FLUSH (drop the queue; the channel goes
+idle, or waiting if a push in the flush cycle was kept) in CONTROL.
 Both are ignored on a channel that is not halted. A push accepted in the
 cycle of a flush is kept as the only entry: it was issued after the flush
 request.
@@ -306,7 +307,9 @@ offset  register        type  fields
 ======  ==============  ====  ===========================================================
 0x00    CMD_LO          RW    [63:0] command bits 63:0 (staging)
 0x08    CMD_HI          RW    [63:0] command bits 127:64; a write pushes {CMD_HI, CMD_LO}
-0x10    STATUS          RO    [2:0] STATE (0 idle, 1 waiting, 2 active, 3 aborting,
+0x10    STATUS          RO    [2:0] STATE (0 idle: FIFO empty; 1 waiting: commands
+                              queued, none started, also while the next head is
+                              refilled from the command store; 2 active, 3 aborting,
                               4 halted); [7:4] ERR_CODE (the last rejected or aborted
                               command's; kept until the next); [9:8] FLAGS (8
                               GATHER_OOR, 9 SCATTER_OOR); [15:12] FIFO_LEVEL; [16]
@@ -460,9 +463,11 @@ other values an element-wise command or dot product takes at most the larger
 of its figure and S + ceil((S + 24) / (SCRUB_INTERVAL - 1)) + 24 cycles
 (S = 3R, dot product 2R), the form of the gather/scatter bound: at
 SCRUB_INTERVAL = 16 the scrub slots alone take a long command past 3R + 24.
-``make test`` measures element-wise commands and dot products at the
-defaults only; at the second parameter set of the verification plan it
-measures the gather/scatter bound.
+``make test`` measures both forms: element-wise commands and dot products
+at the defaults against the figures, and at the second parameter set of the
+verification plan against the larger of the figure and this bound (S = 2R
+for an element-wise command whose two sources are one group), beside the
+gather/scatter bound.
 
 Timing at 75 MHz
 ----------------
@@ -526,12 +531,24 @@ Pool port
 ---------
 
 One access per cycle. Fixed priority, highest first: init (zeroize), fix
-write-back, scrub read, write queue, bus window, command reads. The arbiter is
-work-conserving and combinational on flopped requests; the grant is the
-requester's flop enable. Bounds: a scrub read is granted within 8 cycles of
-falling due (only fix entries, at most 4, rank above it); a bus window access
-within 16 (above it at most 4 fix entries, one scrub and the write queue's 8
-entries, which no command read can refill while the bus waits).
+write-back, scrub read, write queue, bus window, command reads (``SRC_CMD``,
+then ``SRC_GS``). The arbiter is work-conserving and combinational on flopped
+requests; the grant is the requester's flop enable. Bounds: a scrub read is
+granted within 8 cycles of falling due (only fix entries, at most 4, rank
+above it); a bus window access within 16 cycles of its request (above it the
+fix entries, one scrub and the write queue's 8 entries).
+
+Nothing refills the write queue while a window request stands. Every entry
+holds a credit. A sequencer step's entry needs its command reads, which rank
+below the bus. The gather/scatter unit commits no write unit (takes no
+credit) while the front end's window request flop is set, even from words it
+already holds (a forwarded or full-hit scatter run, a gather register whose
+source words are buffered). In one wait the write queue is therefore granted
+at most 8 times and then asks for nothing; with the fix queue and the
+scrubber the longest wait is 14 cycles (``make formal``). Between window
+accesses the request is low for at least 3 cycles (4 after a read), and the
+unit commits in them, so a window stream delays gathers and scatters but
+never stops them; with no window traffic the hold costs nothing.
 
 Reads are issued ahead of writes; the sequencer holds one credit per write
 queue entry, taken at a step's first read and returned when the step's entry
@@ -707,7 +724,10 @@ fields are not trusted.
   clears the poison.
 * Retirement: when the command's last write queue entry leaves the queue.
   STATUS updates in the next cycle, the FIFO pops, the DONE or ERROR event
-  goes to the front end.
+  goes to the front end. The channel goes WAITING if commands are queued
+  behind it (a zero-count retirement and RESUME likewise), otherwise IDLE;
+  WAITING falls back to IDLE only when the FIFO is empty, so software
+  polling STATE never reads idle with FIFO_LEVEL non-zero.
 * Abort: the lane datapath reports an uncorrectable operand; the channel goes
   ABORTING, the sequencer drops its contexts at once, the datapath turns the
   rest of its steps into entries without writes, and the command retires

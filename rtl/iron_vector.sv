@@ -615,6 +615,7 @@ module iron_vector
       .seq_gs_pre_live_i     (seq_gs_pre_live),
       .seq_gs_credit_avail_i (seq_gs_credit_avail),
       .gs_seq_credit_take_o  (gs_seq_credit_take),
+      .fe_gs_win_req_i       (src_arb_valid[SRC_BUS]),
       .gs_seq_done_o         (gs_seq_done),
       .gs_seq_next_step_o    (gs_seq_next_step),
       .gs_seq_all_issued_o   (gs_seq_all_issued),

@@ -20,6 +20,8 @@ module iv_gs_unit
     input  logic                        seq_gs_pre_live_i,
     input  logic                        seq_gs_credit_avail_i,
     output logic                        gs_seq_credit_take_o,
+    // Pool window request at the port (the front end's request flop)
+    input  logic                        fe_gs_win_req_i,
     output logic                        gs_seq_done_o,
     output logic      [      StepW-1:0] gs_seq_next_step_o,
     output logic                        gs_seq_all_issued_o,
@@ -422,6 +424,14 @@ module iv_gs_unit
       (cmd_end || seq_gs_pre_live_i);
   assign abandon = slice_q.active && !seq_gs_run_i;
 
+  // A write unit commits only with a free credit and while no pool window
+  // request stands: the write queue outranks the bus at the port, so a
+  // commit from words the unit already holds would refill the queue ahead of
+  // the bus. Held off, the queue drains and the bus is next. Both terms are
+  // flops (the credit count, the front end's request).
+  logic commit_ok;
+  assign commit_ok = seq_gs_credit_avail_i && !fe_gs_win_req_i;
+
   // ---------------------------------------------------------------------------
   // Fetch: index words (and scatter source words) of the started registers
   // ---------------------------------------------------------------------------
@@ -681,7 +691,7 @@ module iv_gs_unit
   assign g_need_rd = g_tail_act || (g_chunk_act && need_pos);
   assign g_commit = g_poison_act || (g_chunk_act && g_unit_end);
   assign g_fire = ctx_q.gather && issue_ok && head_valid && desc_space &&
-      (!g_need_rd || back_slot) && (!g_commit || seq_gs_credit_avail_i);
+      (!g_need_rd || back_slot) && (!g_commit || commit_ok);
   assign g_used_base = walk_q.reg_begun ? walk_q.reg_used : WorstW'(head_nidx);
   assign g_used_after = g_used_base + WorstW'(g_need_rd);
   assign g_close_left = worst - g_used_after - WorstW'(1);
@@ -783,7 +793,7 @@ module iv_gs_unit
   assign fwd_hit = |fwd_match;
   assign s_need_rd = s_run_commit && !s_full && !fwd_hit;
   assign s_fire = scatter && issue_ok && (s_head_ok || s_flush_act) &&
-      (!s_commit || (seq_gs_credit_avail_i && desc_space)) && (!s_need_rd || back_slot);
+      (!s_commit || (commit_ok && desc_space)) && (!s_need_rd || back_slot);
   assign s_first_of_reg = !idx_head.sub && (walk_q.pos == '0);
   assign s_slots = s_run_commit ? WorstW'(1) + WorstW'(s_need_rd) : '0;
   // A run ended by the first element of a register is charged to the

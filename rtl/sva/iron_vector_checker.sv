@@ -11,6 +11,7 @@ module iron_vector_checker
     input logic                        rst_sync_n,
     input logic         [  NumSrc-1:0] arb_src_grant,
     input logic                        bus_arb_valid,
+    input logic                        wq_arb_valid,
     input logic                        scrub_due,
     input logic                        init_done,
     input logic                        grant_valid,
@@ -191,6 +192,28 @@ module iron_vector_checker
   a_bus_bound :
   assert property (@(posedge clk_i) disable iff (reset_active) bus_wait_q <= 8'(BusBound));
 
+  // The bus bound's premise: nothing refills the write queue while the bus
+  // waits, so in one wait it is granted at most WqDepth times and then asks
+  // for nothing (twins of p_bus_wait_wq_writes and p_bus_wait_wq_drained).
+  logic [7:0] bus_wait_wq_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      bus_wait_wq_q <= '0;
+    end else if (!bus_waiting) begin
+      bus_wait_wq_q <= '0;
+    end else if (arb_src_grant[SRC_WQ] && (bus_wait_wq_q != '1)) begin
+      bus_wait_wq_q <= bus_wait_wq_q + 8'd1;
+    end
+  end
+
+  a_bus_wait_wq_writes :
+  assert property (@(posedge clk_i) disable iff (reset_active) bus_wait_wq_q <= 8'(WqDepth));
+
+  a_bus_wait_wq_drained :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      init_done && bus_arb_valid && (bus_wait_wq_q == 8'(WqDepth)) |-> !wq_arb_valid);
+
   a_zeroize_first :
   assert property (@(posedge clk_i) disable iff (reset_active)
       !init_done |-> !(arb_src_grant[SRC_CMD] || arb_src_grant[SRC_GS] || arb_src_grant[SRC_BUS] ||
@@ -230,6 +253,7 @@ bind iron_vector iron_vector_checker #(
     .rst_sync_n           (rst_sync_n),
     .arb_src_grant        (arb_src_grant),
     .bus_arb_valid        (src_arb_valid[SRC_BUS]),
+    .wq_arb_valid         (src_arb_valid[SRC_WQ]),
     .scrub_due            (scrub_due),
     .init_done            (init_done),
     .grant_valid          (arb_pool_grant.valid),

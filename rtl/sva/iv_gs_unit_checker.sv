@@ -21,6 +21,7 @@ module iv_gs_unit_checker
     input logic                                 seq_gs_pre_live_i,
     input logic                                 seq_gs_credit_avail_i,
     input logic                                 gs_seq_credit_take_o,
+    input logic                                 fe_gs_win_req_i,
     input logic                                 gs_seq_done_o,
     input logic      [               StepW-1:0] gs_seq_next_step_o,
     input logic                                 gs_seq_all_issued_o,
@@ -201,9 +202,17 @@ module iv_gs_unit_checker
     end
   end
 
+  // Twin of p_take_needs_credit.
   a_credit_when_avail :
   assert property (@(posedge clk_i) disable iff (checks_off)
       gs_seq_credit_take_o |-> seq_gs_credit_avail_i && seq_gs_run_i && !gs_seq_done_o);
+
+  // The bus bound's premise: no write unit commits, so nothing refills the
+  // write queue, while a pool window request stands (twin of
+  // p_no_take_while_window_req).
+  a_no_take_while_window_req :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      gs_seq_credit_take_o |-> !fe_gs_win_req_i);
 
   a_credit_is_commit :
   assert property (@(posedge clk_i) disable iff (checks_off) gs_seq_credit_take_o == commit);
@@ -513,6 +522,7 @@ bind iv_gs_unit iv_gs_unit_checker #(
     .seq_gs_pre_live_i     (seq_gs_pre_live_i),
     .seq_gs_credit_avail_i (seq_gs_credit_avail_i),
     .gs_seq_credit_take_o  (gs_seq_credit_take_o),
+    .fe_gs_win_req_i       (fe_gs_win_req_i),
     .gs_seq_done_o         (gs_seq_done_o),
     .gs_seq_next_step_o    (gs_seq_next_step_o),
     .gs_seq_all_issued_o   (gs_seq_all_issued_o),

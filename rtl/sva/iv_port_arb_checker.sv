@@ -46,7 +46,9 @@ module iv_port_arb_checker
   // a_grant_has_request p_grant_to_requester, a_priority p_priority_order,
   // a_init_only p_init_only_before_done, a_grant_fields p_grant_fields. The
   // scrub slot bound p_scrub_slot_within_bound is twinned by a_grant_bound
-  // in the scrubber's checker.
+  // in the scrubber's checker; the bus slot bound p_bus_slot_within_bound by
+  // a_bus_bound, and its premise p_bus_wait_wq_writes, p_bus_wait_wq_drained
+  // by a_bus_wait_wq_writes, a_bus_wait_wq_drained, in the top-level checker.
   always_comb begin
     a_one_grant :
     assert final ($onehot0(arb_src_grant_o))

@@ -1,8 +1,9 @@
 """cocotb tests of iv_gs_unit. The bench plays the access sequencer (slice
 hand-over, preloads, the shared credit counter), the scheduler (command fields,
 aborts), the port arbiter and the pool (random grants, three-cycle reads,
-upsets) and the write queue (second input, in-order writes), and checks results,
-entries, slots and progress against the reference model and NumPy."""
+upsets), the write queue (second input, in-order writes) and the front end's
+pool window requests, and checks results, entries, slots and progress against
+the reference model and NumPy."""
 import random
 import sys
 from collections import Counter
@@ -369,6 +370,15 @@ class GsBench:
         self.pre_delays = (0, 1, 2, 3)
         self.switch_gaps = (0, 1, 2)
         self.noise_rate = 0.3      # other requesters' responses on the bus
+        # Pool window: one access at a time, ranked below the write queue and
+        # above the unit; the next request follows the previous response.
+        self.window = False        # the window stream runs
+        self.win_next = 0          # first cycle of the next request
+        self.win_wait = 0          # cycles the standing request has waited
+        self.win_wq_grants = 0     # write-queue grants in the current wait
+        self.win_waits = []        # wait of every granted window access
+        self.win_wq_most = 0       # most write-queue grants in one wait
+        self.win_gap_takes = 0     # credits the unit took between window requests
         # Sequencer
         self.credits = WQ_DEPTH
         self.cur = None            # current context: dict
@@ -403,7 +413,7 @@ class GsBench:
         dut.rst_ni.value = Immediate(0)
         for name in ("seq_gs_start_i", "seq_gs_chan_i", "seq_gs_next_step_i", "seq_gs_run_i",
                      "seq_gs_pre_live_i", "seq_gs_credit_avail_i", "sched_gs_abort_i",
-                     "arb_gs_grant_i", "pool_gs_rsp_i", "wq_gs_ready_i"):
+                     "arb_gs_grant_i", "pool_gs_rsp_i", "wq_gs_ready_i", "fe_gs_win_req_i"):
             getattr(dut, name).value = 0
         for chan in range(self.channels):
             dut.sched_gs_info_i[chan].value = 0
@@ -524,19 +534,24 @@ class GsBench:
         avail = self.credits > 0
         dut.seq_gs_credit_avail_i.value = int(avail)
         dut.sched_gs_abort_i.value = self.abort_level
-        # Lane datapath: credits taken in element-wise slices, pushes later.
+        win_req = self.window and now >= self.win_next
+        dut.fe_gs_win_req_i.value = int(win_req)
+        # Lane datapath: credits taken in element-wise slices, pushes later. A
+        # step's entry needs its reads granted, which rank below the window.
         dp_push = bool(self.dp_due and self.dp_due[0] <= now)
         if dp_push:
             self.dp_due.pop(0)
         foreign_now = self.cur is not None and isinstance(self.cur["cmd"], Foreign)
-        dp_take = foreign_now and self.credits > 0 and rng.random() < 0.5
+        dp_take = foreign_now and self.credits > 0 and not win_req and rng.random() < 0.5
         ready = not dp_push and rng.random() >= self.ready_low_rate
         dut.wq_gs_ready_i.value = int(ready)
         # Port: a higher requester, then the write queue, then the unit.
         head = self.queue[0] if self.queue else None
         other = rng.random() < self.busy_rate
         wq_grant = head is not None and head["write"] and not other
-        gs_grant = bool(valid and not other and not wq_grant and rng.random() < self.grant_rate)
+        win_grant = win_req and not other and not wq_grant
+        gs_grant = bool(valid and not other and not wq_grant and not win_req
+                        and rng.random() < self.grant_rate)
         dut.arb_gs_grant_i.value = int(gs_grant)
         # Pool responses: the unit's, else other requesters' traffic.
         rsp = self.rsp_due.pop(now, None)
@@ -595,11 +610,26 @@ class GsBench:
             self.fail("credit taken with no context running")
         if take and done:
             self.fail("credit taken in the done cycle")
+        if take and win_req:
+            self.fail("credit taken while a pool window request stands")
         # Bookkeeping in the order the rising edge applies it.
         if gs_cur is not None:
             if not valid:
                 gs_cur["idle"] += 1
-        self.port_used.append(bool(gs_grant or wq_grant or other))
+        self.port_used.append(bool(gs_grant or wq_grant or other or win_grant))
+        if win_grant:
+            # A read answers three cycles after its grant and the next request
+            # is accepted after the response; a write answers in the next cycle
+            # and its request waits one cycle of range check.
+            self.win_waits.append(self.win_wait)
+            self.win_wait = self.win_wq_grants = 0
+            self.win_next = now + rng.choice((4, 5)) + rng.choice((0, 0, 0, 1, 3))
+        elif win_req:
+            self.win_wait += 1
+            self.win_wq_grants += int(wq_grant)
+            self.win_wq_most = max(self.win_wq_most, self.win_wq_grants)
+        elif take and self.window:
+            self.win_gap_takes += 1
         if not self.port_used[-1] and run:
             # Why the port idles: credits left, queue level, entries in the
             # unit's pipeline (credit taken, not pushed yet).
@@ -1429,6 +1459,62 @@ async def random_mixed(dut):
         bench.commands = []
         bench.corr.clear()
     report(dut, bench, "random")
+
+
+@cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def window_requests_hold_commits(dut):
+    """A pool window stream, each request in the cycle after the previous
+    response, over commands that commit write units from words the unit
+    already holds (a scatter whose indices alternate between two destination
+    words, scatters whose runs hit every lane, gathers from one source word)
+    and over random commands on two channels with element-wise slices: no
+    credit is taken while a window request stands, so the write queue is
+    granted at most its depth in one wait and every window access within its
+    depth; the commands still complete, with the model's results."""
+    bench = await new_bench(dut, 21)
+    rng = bench.rng
+    bench.window = True
+    layout = Layout(bench, 0, 1)
+    count, scalar = 128, 16
+    vd, vs1, vs2 = place(bench, layout, model.OP_SCATTER, 0, count, scalar, ceil_div(count, 4))
+    alternating = [(i % 2) * 8 + (i // 2) % 8 for i in range(count)]
+    cases = [(gs_word(model.OP_SCATTER, 0, vd, vs1, vs2, count, scalar), alternating,
+              "scatter int8 alternating between two words")]
+    for opcode, ew16, kind in ((model.OP_SCATTER, 1, "identity"), (model.OP_SCATTER, 0, "equal"),
+                               (model.OP_GATHER, 0, "equal"), (model.OP_GATHER, 1, "identity")):
+        lanes = 4 if ew16 else 8
+        word, indices = make_command(bench, rng, layout, opcode, ew16, kind, 12 * lanes, 2 * lanes)
+        cases.append((word, indices, f"{model.OP_NAMES[opcode]} int{16 if ew16 else 8} {kind}"))
+    for word, indices, name in cases:
+        initial = list(bench.mem)
+        cmd = bench.add(0, word, name, indices=indices)
+        await bench.run()
+        bench.check_command(cmd, alone=True)
+        bench.check_pool(initial)
+        bench.commands = []
+        refresh(bench, rng, layout)
+    chans = list(range(min(bench.channels, 2)))
+    layouts = {chan: Layout(bench, chan, len(chans)) for chan in chans}
+    for round_index in range(3):
+        bench.foreign_rate, bench.foreign_left = 0.3, 6
+        initial = list(bench.mem)
+        for chan in chans:
+            add_random(bench, rng, chan, layouts[chan], f"window {round_index} channel {chan}")
+        await bench.run(limit=120000)
+        for cmd in bench.commands:
+            bench.check_command(cmd)
+        bench.check_pool(initial)
+        bench.commands = []
+    report(dut, bench, "window requests")
+    dut._log.info(f"window accesses {len(bench.win_waits)}, longest wait {max(bench.win_waits)}, "
+                  f"most write-queue grants in one wait {bench.win_wq_most}, credits taken "
+                  f"between requests {bench.win_gap_takes}")
+    # Only the write queue ranks above the window here, and nothing refills it.
+    assert bench.win_wq_most <= WQ_DEPTH, (
+        f"the write queue was granted {bench.win_wq_most} times in one window wait")
+    assert max(bench.win_waits) <= WQ_DEPTH, (
+        f"a window request waited {max(bench.win_waits)} cycles")
+    assert bench.win_wq_most > 0 and bench.win_gap_takes > 0
 
 
 @cocotb.test(timeout_time=MAX_CYCLES * CLOCK_NS, timeout_unit="ns")

@@ -9,7 +9,9 @@ other requesters obey the specification's limits, so they are measured with
 behavioural requesters written from the specification around the real
 arbiter: a fix queue of FixDepth entries fed by correctable reads, a scrub
 timer, a write queue of WqDepth entries behind sequencer credits, one bus
-access at a time, and command reads whenever a credit is free.
+access at a time, command reads whenever a credit is free, and a
+gather/scatter unit that commits write units from words it already holds
+(no read) only while no bus request stands.
 """
 import random
 from collections import deque
@@ -121,9 +123,13 @@ class BehaviouralPort:
     advance every requester by what was granted."""
 
     def __init__(self, rng, nreg, scrub_interval, correctable_rate, bus_write_rate, step_reads,
-                 fix_burst_rate=0.0):
+                 fix_burst_rate=0.0, gs_commit_rate=0.0, gs_hold=True):
         self.rng = rng
         self.fix_burst_rate = fix_burst_rate
+        # Gather/scatter commits without a read: a credit taken, the entry
+        # visible a few cycles later; held while a bus request stands.
+        self.gs_commit_rate = gs_commit_rate
+        self.gs_hold = gs_hold
         self.nreg = nreg
         self.scrub_interval = scrub_interval
         self.correctable_rate = correctable_rate
@@ -199,6 +205,7 @@ class BehaviouralPort:
                 self.fix_queue.append(self.rng.randrange(self.nreg))
 
     def end_of_cycle(self, granted):
+        bus_requested = self.bus_request_cycle is not None
         self.grant_log.append(granted)
         self.fix_peak = max(self.fix_peak, len(self.fix_queue))
         # Responses of reads granted three cycles ago reach the fix queue; a
@@ -245,6 +252,11 @@ class BehaviouralPort:
                 self.step_read_index = 0
                 self.step_reads_now = self.rng.choice(self.step_reads)
                 self.wq_pending.append(self.cycle + WQ_ENTRY_DELAY)
+        if self.init_done and self.credits > 0 and not (self.gs_hold and bus_requested) \
+                and self.rng.random() < self.gs_commit_rate:
+            self.credits -= 1
+            self.wq_pending.append(self.cycle + self.rng.choice((2, 3, 4)))
+            self.wq_pending.sort()
         assert 0 <= self.credits <= WQ_DEPTH
         assert len(self.wq) + len(self.wq_pending) + (self.step_read_index > 0) \
             == WQ_DEPTH - self.credits, "credit accounting"
@@ -262,7 +274,7 @@ async def run_behavioural(dut, seed, cycles, **options):
         port.start_of_cycle()
         requests = port.requests()
         granted = await driver.cycle(port.init_done, requests)
-        if port.init_done:
+        if port.init_done and not port.gs_commit_rate:
             assert granted is not None, "work conservation: the command reader always asks"
         port.end_of_cycle(granted)
     assert port.init_done, "zeroize never finished"
@@ -306,6 +318,12 @@ async def starvation_bounds(dut):
         # Default interval, reads of two sources per step.
         dict(seed=23, cycles=20000, nreg=128, scrub_interval=64, correctable_rate=0.1,
              bus_write_rate=0.3, step_reads=(2, 3)),
+        # Gather/scatter commits from words it holds, in every cycle it may.
+        dict(seed=26, cycles=15000, nreg=64, scrub_interval=16, correctable_rate=0.02,
+             bus_write_rate=0.5, step_reads=(1, 2, 3), gs_commit_rate=1.0),
+        # The same beside fix-queue bursts and many correctable reads.
+        dict(seed=27, cycles=15000, nreg=64, scrub_interval=16, correctable_rate=0.3,
+             bus_write_rate=0.2, step_reads=(1, 2), fix_burst_rate=0.2, gs_commit_rate=0.7),
     ]
     for scenario in scenarios:
         seed = scenario.pop("seed")
@@ -319,3 +337,19 @@ async def starvation_bounds(dut):
             f"bus access waited {max(port.bus_waits)} cycles (bound {BUS_BOUND})")
         # The scenario really loaded the port: waits above zero were seen.
         assert max(port.scrub_waits) > 0 and max(port.bus_waits) > 0
+
+
+@cocotb.test(**watchdog())
+async def bus_bound_needs_commit_hold(dut):
+    """Gather/scatter commits that ignore a standing bus request refill the
+    write queue in every cycle the bus waits, so the bus waits past its bound:
+    the reason the unit holds its commits while a bus request stands."""
+    port = await run_behavioural(dut, 28, 5000, nreg=64, scrub_interval=16,
+                                 correctable_rate=0.0, bus_write_rate=0.5, step_reads=(2,),
+                                 gs_commit_rate=1.0, gs_hold=False)
+    # The request still standing at the end has waited too.
+    standing = [port.cycle - port.bus_request_cycle] if port.bus_request_cycle is not None else []
+    longest = max(port.bus_waits + standing)
+    dut._log.info("bus waits without the hold %s, standing %s", wait_histogram(port.bus_waits),
+                  standing)
+    assert longest > BUS_BOUND, f"without the hold the bus still waited at most {longest} cycles"

@@ -1,6 +1,7 @@
 """Unit test of iv_gs_unit: gather and scatter results, write-queue entries,
-credits, slices and progress, slot counts, aborts, against the reference
-model and NumPy, over a few configurations."""
+credits, slices and progress, slot counts, aborts, commits held while a pool
+window request stands, against the reference model and NumPy, over a few
+configurations."""
 import sys
 from pathlib import Path
 
@@ -10,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import iv_runner  # noqa: E402
 
 RTL = iv_runner.ROOT / "rtl"
-COCOTB_TESTS = 11
+COCOTB_TESTS = 12
 
 CONFIGS = [
     {"CHANNELS": 8, "NREG": 512, "SLICE": 16},

@@ -1,6 +1,7 @@
 // Formal wrapper of iv_port_arb with the requesters above the scrubber in
 // priority (zeroize, fix queue) and the scrubber itself; every other
-// requester is free. The pool is abstracted to its response timing.
+// requester is free, the write queue within the premise of the bus bound.
+// The pool is abstracted to its response timing.
 module iv_port_arb_formal
   import iv_pkg::*;
 #(
@@ -25,7 +26,11 @@ module iv_port_arb_formal
   // The specification's scrub bound: a due scrub read is granted within 8
   // cycles, well inside SCRUB_INTERVAL (at least 16).
   localparam int unsigned ScrubBound = 8;
-  localparam int unsigned WaitW = 4;
+  // The specification's bus bound: a pool window request is granted within
+  // 16 cycles of its request.
+  localparam int unsigned BusBound = 16;
+  localparam int unsigned WaitW = 5;
+  localparam int unsigned CountW = $clog2(WqDepth + 1) + 1;
 
   logic        [NumSrc-1:0] src_valid;
   pool_req_t                src_req              [NumSrc];
@@ -167,6 +172,31 @@ module iv_port_arb_formal
     end
   end
 
+  // Cycles the pending bus window request has waited for the port since
+  // zeroize ended, and the write-queue grants among them.
+  logic              bus_waiting;
+  logic [ WaitW-1:0] bus_wait_q;
+  logic [CountW-1:0] bus_wait_wq_q;
+
+  assign bus_waiting = init_done && src_valid[SRC_BUS] && !src_grant[SRC_BUS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_wait_q    <= '0;
+      bus_wait_wq_q <= '0;
+    end else if (!bus_waiting) begin
+      bus_wait_q    <= '0;
+      bus_wait_wq_q <= '0;
+    end else begin
+      if (bus_wait_q != '1) begin
+        bus_wait_q <= bus_wait_q + WaitW'(1);
+      end
+      if (src_grant[SRC_WQ] && (bus_wait_wq_q != '1)) begin
+        bus_wait_wq_q <= bus_wait_wq_q + CountW'(1);
+      end
+    end
+  end
+
   // The proof starts in reset.
   logic start_q = 1'b1;
 
@@ -174,10 +204,17 @@ module iv_port_arb_formal
     start_q <= 1'b0;
   end
 
+  // The write queue asks for writes only (iv_write_queue), and within the
+  // premise of the bus bound: after WqDepth grants in one bus wait it asks
+  // for nothing (p_bus_wait_wq_drained of the write-queue wrapper in this
+  // folder).
   always_comb begin
     if (start_q) begin
       assume (!rst_ni);
     end
+    assume (!src_valid[SRC_WQ] || src_req[SRC_WQ].we);
+    assume (!(init_done && src_valid[SRC_BUS] && (bus_wait_wq_q == CountW'(WqDepth))) ||
+            !src_valid[SRC_WQ]);
   end
 
   always_comb begin
@@ -189,6 +226,8 @@ module iv_port_arb_formal
     if (rst_ni && !start_q) begin
       p_scrub_slot_within_bound : assert (!src_valid[SRC_SCRUB] || (scrub_wait_q < ScrubBound));
       p_scrub_due_flag : assert (scrub_due == src_valid[SRC_SCRUB]);
+      p_bus_slot_within_bound :
+      assert (!(init_done && src_valid[SRC_BUS]) || (bus_wait_q < WaitW'(BusBound)));
     end
   end
 
