@@ -41,8 +41,16 @@ GROUPS = {
                                  "test_gs_latency_targets",
                                  "test_slice_wait_with_gather_scatter"], {}),
     "second_params": ("params_tb", ["test_params_kernels_int8", "test_params_kernels_int16",
-                                    "test_params_random", "test_params_gs_latency_targets"],
+                                    "test_params_random", "test_params_gs_latency_targets",
+                                    "test_params_latency_targets"],
                       SECOND_PARAMS),
+    "status_poll": ("status_poll_tb", ["test_status_state_vs_fifo_level"], {}),
+    "status_poll_second": ("status_poll_tb", ["test_status_state_vs_fifo_level"], SECOND_PARAMS),
+    "window_bound": ("window_bound_tb", ["test_window_bound_scatter", "test_window_bound_gather",
+                                         "test_window_bound_random_mix"], {}),
+    "window_bound_second": ("window_bound_tb", ["test_window_bound_scatter",
+                                                "test_window_bound_gather",
+                                                "test_window_bound_random_mix"], SECOND_PARAMS),
 }
 
 
