@@ -33,7 +33,11 @@ SECDED              every single-bit error at all 72 positions corrected with it
                     syndrome; every double-bit pair detected, never miscorrected; the
                     encoder against the Python Hsiao code
 port arbiter        one grant a cycle, priority order, work conservation, nothing but
-                    init before zeroize ends, scrub and bus bounds
+                    init before zeroize ends, scrub and bus bounds, also with
+                    gather/scatter commits from held words refilling the write
+                    queue whenever no bus request stands (in every cycle allowed,
+                    and beside fix-queue bursts); a control without that hold, in
+                    which the bus waits past its bound
 scrubber            sweep period below 40,000 cycles at SCRUB_INTERVAL = 64 with the
                     port loaded every cycle; due-to-grant within 8; logging
 fix queue           stale corrected word never overwrites a newer write; full drop
@@ -52,7 +56,12 @@ scheduler           start and slice round-robin fairness, halting, RESUME, FLUSH
                     abort, retirement events, in-order commands; reservations: a
                     waiting command is not overtaken, waiters start by age;
                     aborts from the gather/scatter unit, scatter write increments,
-                    sticky flags and the FLAG event only for a newly set flag
+                    sticky flags and the FLAG event only for a newly set flag;
+                    STATE against the FIFO level in every cycle, with head refills
+                    of five to nine cycles (``state_waiting_while_queued``: WAITING
+                    after a retirement, a zero-count command and a RESUME with
+                    commands behind, a FLUSH with a push in its cycle, a push in
+                    the cycle the only entry retires)
 access sequencer    read streams of every operation kind, slices, preload switch,
                     credits, abort; hand-over of gather/scatter slices
 gather/scatter      against the model and NumPy at three configurations: every
@@ -60,7 +69,11 @@ unit                directed index shape (identity, random, all-equal, alternati
                     words, index s and s - 1, all out of range, s = 0, count 1,
                     partial tails, duplicates), slot count S and the idle bound
                     with the port free, grant stalls, double-bit upsets and their
-                    cut, slices resumed exactly, scheduler aborts, random mixes
+                    cut, slices resumed exactly, scheduler aborts, random mixes;
+                    no credit taken while a pool window request stands, beside
+                    back-to-back window requests (``window_requests_hold_commits``:
+                    scatters alternating between two words, gathers from one
+                    source word, random commands on two channels)
 lane datapath       every operation on both widths against the model with extreme
                     operands, scalar forms, dot at full pool length against NumPy,
                     tail merge at every partial length, poison
@@ -98,13 +111,45 @@ Top-level tests
   acknowledge to DONE IRQ; the gather/scatter bound S + ceil((S + 24) /
   (SCRUB_INTERVAL - 1)) + 24 for identity, random and all-equal indices at
   both widths, every case gating (at the second parameter set the int8
-  random scatter, the most slots, over three scrub phases); 400 cycles between slices with eight channels saturated, also with
-  a mix of random-index int8 scatters, gathers and adds; scrub sweep below
-  40,000 cycles.
+  random scatter, the most slots, over three scrub phases); 400 cycles
+  between slices with eight channels saturated, also with a mix of
+  random-index int8 scatters, gathers and adds; scrub sweep below 40,000
+  cycles.
 * Second parameter set (CHANNELS = 3, NREG = 1024, SLICE = 5, FIFO_DEPTH =
   2, SCRUB_INTERVAL = 16, ``params_tb``): the kernels at both widths, a short
-  random stream against the parameterised model, and the gather/scatter
-  bound at R = 256.
+  random stream against the parameterised model, the gather/scatter bound
+  at R = 256, and the element-wise and dot product bound
+  (``test_params_latency_targets``): ADD, SUB, MUL and AXPY at both widths
+  for R = 512 in place, R = 512 with both sources one group, R = 256 and a
+  partial tail at R = 341; dot product at R = 512 and R = 256 at both
+  widths. Each from push acknowledge to DONE IRQ against max(figure, S +
+  ceil((S + 24) / 15) + 24) (figure 3R + 24, dot 2R + 24; S = 3R, 2R with
+  both sources one group, dot 2R); results against NumPy and the model.
+* STATUS polling (``status_poll_tb``, both parameter sets): STATUS read in
+  every cycle (back-to-back pipelined reads) on one channel, then
+  round-robin on up to four channels at once, across a command retiring
+  with others queued, zero-count commands with commands behind them, a
+  rejected command's halt with commands queued and its RESUME (in the cycle
+  after a read first shows HALTED, and later with a full FIFO), and a FLUSH.
+  Every read: STATE one of the five; FIFO_FULL exactly at FIFO_LEVEL =
+  FIFO_DEPTH; never idle with FIFO_LEVEL non-zero, never waiting, active or
+  aborting with FIFO_LEVEL zero (the running command stays at the FIFO head
+  until it retires); FIFO_LEVEL within the model's levels six cycles either
+  side, and halt, idle, waiting and active as the model says where it holds
+  still over those cycles. A retirement or RESUME with commands queued that
+  was not polled across fails the test. The final registers and pool against
+  the model.
+* Pool window bound (``window_bound_tb``, both parameter sets, the top
+  checker's bus assertions on): pool window reads, each issued in the cycle
+  after the previous response, beside int8 and int16 scatters whose indices
+  alternate between two destination words, gathers whose elements share a
+  held source word over many destination registers (alone and beside an
+  int8 ADD), and twelve seeded rounds of a scatter (alternating, few-word,
+  random, all-equal and run index patterns) on one channel with an ADD or a
+  DOT on another. Every read within 1 + 16 + 3 = 20 cycles of its acceptance
+  (request flop, bus grant bound, read), measured by the testbench and
+  printed with ``make test``'s figures; every result against the model, the
+  gather and scatter destinations against NumPy.
 
 Fault tests
 ===========
@@ -149,26 +194,31 @@ Fault tests
 sram_edac
 =========
 
-``tests/sram_edac/test_sram_edac.py`` runs the companion block against
-``sram_edac_model.py`` (a transactional model written from the block's
-specification: Hsiao code, request order, posted writes, RMW, policies,
-counters, logs, interrupts, diagnostics, protection, scrub walk) and the
-asynchronous SRAM model ``sram_async_model.sv`` in the bench top
+``tests/sram_edac/test_sram_edac.py`` (``edac_tb``) and the corner bench
+``tests/sram_edac/test_sram_edac_corners.py`` (``edac_corner_tb``) run the
+companion block against ``sram_edac_model.py`` (a transactional model written
+from the block's specification: Hsiao code, request order, posted writes, RMW,
+policies, counters, logs, interrupts, diagnostics, protection, scrub walk) and
+the asynchronous SRAM model ``sram_async_model.sv`` in the bench top
 ``sram_edac_bench.sv``. The SRAM model checks every cycle, against the TIMING
 the bench programmed: no OE/WE overlap, one chip select, a chip select under
 every strobe, address and chip select stable during a strobe, SETUP cycles
 before it and HOLD after it, write data driven and stable SETUP + WRWIDTH
 cycles before the rising edge of ``we_n`` and HOLD after, ``we_n`` low for
-WRWIDTH, no drive while ``oe_n`` is low or within HOLD + TA_RW cycles after
-it rises, data driven only from a write's setup to the end of its hold
-(exactly SETUP drive cycles before each strobe), TA_BANK idle cycles between
-banks. Read data is valid only from the RDWAIT-th strobe cycle (the capture
-point) to the end of the strobe. A violation counter is read at every
-checkpoint. The bench draws the SRAM's power-up contents (Verilator gives an
-unpacked array one random value for all its words). Banks of more than 2^12 words
-fold onto 2^12 words with a tag per word; a read of a word stored under
-another address is a violation, and the tests choose addresses that do not
-alias. The bound checkers of the simulation file list are on.
+WRWIDTH, no drive while ``oe_n`` is low or within HOLD + TA_RW cycles after it
+rises, data driven only from a write's setup to the end of its hold (exactly
+SETUP drive cycles before each strobe), TA_BANK idle cycles between banks. An
+event-driven check (violation kind 15) judges the instant a strobe rises: no
+address, chip-select or driven data or check-bit change in that instant, in
+operation and at reset, except at HOLD = 0 at a clock edge in operation (the
+next setup starts there). Read data is valid only from the RDWAIT-th strobe
+cycle (the capture point) to the end of the strobe. A violation counter is
+read at every checkpoint. The bench draws the SRAM's power-up contents
+(Verilator gives an unpacked array one random value for all its words). Banks
+of more than 2^12 words fold onto 2^12 words with a tag per word; a read of a
+word stored under another address is a violation, and the tests choose
+addresses that do not alias. The bound checkers of the simulation file list
+are on.
 
 =========================  ==========================================================
 test                       checks
@@ -188,9 +238,21 @@ single / double upsets     random single-bit upsets corrected, counted, logged a
 counter saturation         CORR, UNCORR and WP_LOG at 0xFFFF, LOG_STATUS.3 (counters
                            preloaded through the hierarchy)
 scrub under load           64 words every 32 cycles at the minimum timing with full bus
-                           load elsewhere: walk order, every read within W of falling
-                           due, the range within (N - 1) x interval + W + T_SCRUB,
-                           corrections written back, a range change at the wrap, passes
+                           load elsewhere: walk order, every read within W (14) of
+                           falling due, the range within (N - 1) x interval + W +
+                           T_SCRUB = 2,035 cycles, corrections written back, a range
+                           change at the wrap, passes
+scrub interval starvation  SCRUB_INTERVAL 16 at the reset TIMING (a clean scrub read,
+                           T_RD + 1 = 31 cycles, outlasts the interval): a read 300
+                           cycles after enable answered within the response bound,
+                           every scrub read within W of falling due, a pass completed
+short scrub intervals      SCRUB_INTERVAL 16 to beyond T_SCRUB at three timings (reset,
+                           HOLD 2, HOLD 0), each scrub read correcting an upset, under
+                           corrected bus reads, partial writes (parked behind the
+                           reads' write-backs at HOLD = 0), posted writes and bank
+                           switches: each response within the bound, each scrub start
+                           within W, scrubbing progresses (reads and a pass at every
+                           interval)
 scrub policies             WB_EN and UNCORR_ERR off, a range across a bank boundary,
                            SCRUB_START above SCRUB_END, status while disabled
 write protection           both ranges, inclusive bounds, enables, every write kind, reads
@@ -203,10 +265,16 @@ timing sweep               ten TIMING settings: random traffic under the SRAM ch
                            read latency, back-to-back read spacing, posted-write and
                            partial-write latency in cycles against the targets (partial
                            write gated where 2 HOLD + WRWIDTH + TA_RW <= 5 + RDWAIT),
-                           recorded in ``targets.txt``
-reset in operation         reset with posted writes and reads in flight: pins inactive
-                           in reset, no stale response, no pin write afterwards, each
-                           word old or new (one may be cut), reset values, operation after
+                           recorded in ``targets.txt``; at WBUF_DEPTH = 1 an ordinary
+                           test asserting the back-to-back figure exactly as max(T_RD,
+                           3 + SETUP + RDWAIT) in each setting (the known miss where
+                           HOLD < 2)
+reset in operation         reset with posted writes and reads in flight, at random and
+                           in a write's strobe (HOLD 0, 1, 2) or a read's (HOLD 0, 1):
+                           pins inactive in reset, no stale response, no pin write
+                           afterwards, no address, chip-select or data change as the
+                           strobe rises, each word old or new (one may be cut), reset
+                           values, operation after
 random initial state       reads of never-written words (power-up contents) under both
                            UNCORR_ERR settings
 write-back hazards         a correctable read followed at once by a write, partial write
@@ -217,27 +285,40 @@ interrupt timing           irq outputs change two cycles after the accepting cyc
 TMR upsets                 one copy of a random bit of a random TMR register flipped
                            every 3 to 20 cycles during traffic and scrubbing: results as
                            without upsets, TMR_MISMATCH equal to the number of flips
+result waits in its slot   corner, WBUF_DEPTH 4, four HOLD = 0 settings, back to back:
+                           a read (correctable in two trials of three: its write-back
+                           parks the next read), a second read, zero to three requests
+                           answered at decode (SEL = 0, unmapped, protected), a third
+                           read; its result held in its slot and answered in order;
+                           responses, log and SRAM against the model
+scrub at an idle boundary  corner: single reads at every offset around a scrub read's
+                           due time, so a bus request meets a due scrub read at an idle
+                           boundary; the bound checker's ``a_scrub_before_head``
+                           asserts the scrub read goes first
 =========================  ==========================================================
 
-Every response is scoreboarded in bus order; posted writes and decode
-refusals must answer in the cycle after acceptance or after the earlier
-response, register accesses in the cycle after acceptance. Parameter sets:
-(ADDR_W, BANKS, WBUF_DEPTH) = (19, 2, 2), (10, 4, 4) and (10, 1, 1), each
-from its own random initial state. ``test_sram_edac_model.py`` tests the
-model: the column rule, correction of every single and detection of every
-double error of a few words, the policies, protection and the scrub walk.
-Not tested here: the scrubber's bound on the delay it adds to bus requests,
-a scrub read pending when SCRUB_EN is cleared, same-cycle races (an error
-logged in the cycle of a LOG_CLEAR write, a DIAG_CTRL write in the cycle of
-a use), upsets of the pin and response flops.
+Every response is scoreboarded in bus order; posted writes and decode refusals
+must answer in the cycle after acceptance or after the earlier response,
+register accesses in the cycle after acceptance. The table holds 20 tests: the
+18 of ``edac_tb`` run at (ADDR_W, BANKS, WBUF_DEPTH) = (19, 2, 2), (10, 4, 4)
+and (10, 1, 1) (groups ``defaults``, ``wide``, ``narrow``), the corner bench's
+2 at (10, 2, 4) (group ``depth4``), each set from its own random initial
+state. ``test_sram_edac_model.py`` tests the model: the column rule,
+correction of every single and detection of every double error of a few words,
+the policies, protection and the scrub walk. Not tested here: a scrub read
+pending when SCRUB_EN is cleared, same-cycle races (an error logged in the
+cycle of a LOG_CLEAR write, a DIAG_CTRL write in the cycle of a use), upsets
+of the pin and response flops.
 
 Cover points
 ============
 
 Assertions at the top (``iron_vector_checker``) hold in every top-level test:
-one grant a cycle, the scrub and bus bounds, zeroize first, every command read
-inside its channel's ranges, every result write inside its own vd and outside
-every other active command's ranges, and the start decision within 3 cycles.
+one grant a cycle, the scrub and bus bounds, the write queue granted at most
+its depth in one bus wait (and asking for nothing after that), zeroize first,
+every command read inside its channel's ranges, every result write inside its
+own vd and outside every other active command's ranges, and the start decision
+within 3 cycles.
 Every bound checker arms its assertions through the shared reset-seen guard
 ``iv_sva_arm``: only once a clock edge has seen the reset, so random state
 before the first reset fires none, whatever order a testbench uses.
@@ -256,14 +337,22 @@ Coverage (``make coverage``)
 sources, parameters, options) share one build, and has every run write its
 own data file (``+verilator+coverage+file+``). ``tests/coverage/report.py``
 merges the files with ``verilator_coverage --write`` and judges the result.
-It fails on a figure under 90%, an unhit or unbuilt cover point of the table
-below, a run whose data file is missing, or a failed test.
+It fails on a figure under 90% in either block, an unhit or unbuilt cover
+point of the table below, a run whose data file is missing, or a failed test.
 
 How the figures are computed:
 
-* Files: the synthesizable RTL of the synthesis file list, less the excluded
-  files below. Bound checkers, ``iv_cover_points``, testbench tops and the
-  SRAM macro models are not counted.
+* Files: per block, the synthesizable RTL of its synthesis file list less
+  the excluded files below: the engine (``rtl/iron_vector.f``) and sram_edac's
+  own units (the ``sram_edac*.sv`` files of ``rtl/sram_edac.f``). The shared
+  ``iv_tmr_reg`` and ``iv_reset_sync`` count once, in the engine's figures,
+  with their hits from both blocks' tests. Bound checkers,
+  ``iv_cover_points``, testbench tops, the SRAM macro models and the
+  asynchronous SRAM model are not counted.
+* Gates: each block's line and branch totals are gates of their own; both
+  blocks must pass both, and the report prints both. ``report.py DATA OUT
+  --block sram_edac`` judges one block alone (the cover-point table below is
+  the engine's and is then not judged).
 * Points: Verilator 5.052's own coverage points, by the type it gives them
   (``verilator_coverage --filter-type`` names the same types). Type ``line``
   is one point per statement block: a process body, a case item, the arm
@@ -286,8 +375,9 @@ How the figures are computed:
 Figures
 -------
 
-Measured by one complete ``make coverage`` run of the whole suite (on the
-RTL as landed, before the last four stimuli below were added):
+Measured by one complete ``make coverage`` run of the whole suite, before the
+last four stimuli below were added and before the scheduler's WAITING rule and
+the gather/scatter unit's commit hold changed the RTL (not re-measured since):
 
 ==============================  ===============  ===============
 file                            line             branch
@@ -307,6 +397,30 @@ now pushes the three int16 scalar-form commands and the double-bit upset
 test poisons a partial tail's old destination word; the complete run with
 them is the one CI makes.
 
+sram_edac, measured by its tests alone (``IV_COVERAGE_DIR=<data>
+python3 -m pytest -n 2 tests/sram_edac``, then ``report.py <data> <out>
+--block sram_edac``) on the RTL as landed: every line and branch of its
+units covered.
+
+==============================  ===============  ===============
+file                            line             branch
+==============================  ===============  ===============
+``sram_edac_regs.sv``           66 / 66          70 / 70
+``sram_edac_mem_port.sv``       21 / 21          30 / 30
+``sram_edac_seq.sv``            31 / 31          74 / 74
+``sram_edac_scrub.sv``          8 / 8            8 / 8
+``sram_edac_enc.sv``            2 / 2            2 / 2
+``sram_edac_dec.sv``            5 / 5            2 / 2
+total                           133 / 133 100%   186 / 186 100%
+==============================  ===============  ===============
+
+Without the corner bench (``tests/sram_edac/test_sram_edac_corners.py``)
+one branch is unhit, 185 / 186: a read's result stored in its slot and
+answered later from there, which needs a four-entry queue, HOLD = 0, a
+write-back that parks the next read and two requests answered at decode
+ahead of the third read. The corner bench's ``test_read_result_waits_in_slot``
+makes that sequence.
+
 Exclusions
 ----------
 
@@ -314,17 +428,22 @@ Each exclusion is a ``verilator coverage_off``/``coverage_on`` region or a
 listed file (``EXCLUDED_FILES`` in the report script) and carries its
 reason. None hides logic that a test could reach.
 
-=====================  ==============  ===============================================
-what                   kind            reason
-=====================  ==============  ===============================================
-``rtl/iv_pkg.sv``      listed file     types and constants; its one function builds
-                                       the Hsiao table at elaboration (a constant),
-                                       never at run time
-=====================  ==============  ===============================================
+==========================  ==============  ===============================================
+what                        kind            reason
+==========================  ==============  ===============================================
+``rtl/iv_pkg.sv``           listed file     types and constants; its one function builds
+                                            the Hsiao table at elaboration (a constant),
+                                            never at run time
+``rtl/sram_edac_pkg.sv``    listed file     the same for sram_edac: types, constants and
+                                            the function that builds the Hsiao column
+                                            table at elaboration (a constant)
+==========================  ==============  ===============================================
 
-``rtl/iv_sram_wrap.sv`` (macro instances chosen at elaboration) and
-``rtl/iv_simd_mul.sv`` (continuous assignments only) carry no line or branch
-point at all; the report requires exactly that (``NO_POINT_FILES``).
+``rtl/iv_sram_wrap.sv`` (macro instances chosen at elaboration),
+``rtl/iv_simd_mul.sv`` (continuous assignments only) and ``rtl/sram_edac.sv``
+(parameter checks, the units' instances, one continuous assignment) carry no
+line or branch point at all; the report requires exactly that
+(``NO_POINT_FILES``).
 
 Cover-point table
 -----------------
@@ -441,9 +560,22 @@ property they twin, and run in ``make test``.
 Properties
 ----------
 
-Result of the last ``make formal``: all 58 properties PASS (and the
-strengthening), 3 min wall on 8 cores with other builds running; the
-longest proof is the group checker's hazard proof (about 3 min).
+The table lists 64 properties, counted from the wrappers: the ``p_*``
+assertion labels (those ``run_formal.py`` reads, one printed line each) in
+``tests/formal/*/*_formal.sv`` outside the two sram_edac folders number 94,
+less 30 ``p_inv_*`` strengthening labels (20 in the FIFO order proof, 5 in the
+write queue proof, 5 in the write-queue premise proof). With sram_edac's 41
+lines (its 30 properties below, the memory port's 11 printed by each of its
+two proofs), ``make formal`` prints 135 property lines.
+
+Result of the last complete ``make formal``, before the scheduler's WAITING
+rule and the bus-bound proofs landed: all 58 properties then listed PASS (and
+the strengthening), 3 min wall on 8 cores with other builds running; the
+longest proof is the group checker's hazard proof (about 3 min). The 6 added
+since (``p_waiting_iff_queued``, ``p_bus_slot_within_bound`` and the proofs
+``iv_gs_window_hold`` and ``iv_port_arb_wq``) PASS in runs of
+``run_formal.py`` on their unit folders (``scheduler``, ``port_arb``), not yet
+in a complete ``make formal``.
 
 =============  ===========================  ==========================================  =========================  ======
 unit           property                     concurrent twin                             parameters, engine         result
@@ -455,6 +587,11 @@ port_arb       p_init_only_before_done      a_init_only                         
 port_arb       p_grant_fields               a_grant_fields                              defaults, abc pdr          PASS
 port_arb       p_scrub_slot_within_bound    a_grant_bound (scrubber)                    defaults, abc pdr          PASS
 port_arb       p_scrub_due_flag             a_due_output (scrubber)                     defaults, abc pdr          PASS
+port_arb       p_bus_slot_within_bound      a_bus_bound (top)                           defaults, abc pdr          PASS
+port_arb       p_no_take_while_window_req   a_no_take_while_window_req (gs unit)        defaults, abc pdr          PASS
+port_arb       p_take_needs_credit          a_credit_when_avail (gs unit)               defaults, abc pdr          PASS
+port_arb       p_bus_wait_wq_writes         a_bus_wait_wq_writes (top)                  WqDepth 8, k-induction     PASS
+port_arb       p_bus_wait_wq_drained        a_bus_wait_wq_drained (top)                 WqDepth 8, k-induction     PASS
 tmr_reg        p_vote_equals_reference      a_single_upset_voted                        WIDTH 8, abc pdr           PASS
 tmr_reg        p_copies_agree               a_copies_agree_next                         WIDTH 8, abc pdr           PASS
 tmr_reg        p_mismatch_exact             a_mismatch_exact                            WIDTH 8, abc pdr           PASS
@@ -502,6 +639,7 @@ scheduler      p_ctx_offer_one_channel      a_offer_eligible                    
 scheduler      p_one_slice_per_channel      a_one_context                               CHANNELS 3, abc pdr        PASS
 scheduler      p_offer_not_in_seq           a_offer_eligible                            CHANNELS 3, abc pdr        PASS
 scheduler      p_in_seq_matches             a_in_seq_by_handshake                       CHANNELS 3, abc pdr        PASS
+scheduler      p_waiting_iff_queued         a_waiting_iff_queued                        CHANNELS 3, abc pdr        PASS
 scheduler      p_slice_round_robin          (none)                                      CHANNELS 3, abc pdr        PASS
 scheduler      p_start_round_robin          (none)                                      CHANNELS 3, abc pdr        PASS
 scheduler      p_no_hang_start_pick         (none)                                      CHANNELS 3, abc pdr        PASS
@@ -520,6 +658,18 @@ close; they are proved like the others (not listed). Notes:
 * Front end: the response bound is 22 cycles for a window access (range
   check, the bus grant bound of 16, the read latency); register accesses
   answer in the next cycle.
+* Bus slot: ``p_bus_slot_within_bound`` is the specification's 16 cycles
+  with every requester free but the write queue, which asks only for writes
+  and, after WqDepth = 8 grants in one bus wait, for nothing. That premise is
+  ``iv_port_arb_wq``'s: the arbiter and the real write queue with a credit
+  model of the sequencer, lane datapath and gather/scatter unit; its
+  strengthening (``p_inv_credits_account``, ``p_inv_wait_no_refill``,
+  ``p_inv_ring_count``, ``p_inv_ring_pointers``, ``p_inv_head_before_ring``)
+  has no twins. Its rule for the gather/scatter unit, no commit while a pool
+  window request stands, is ``iv_gs_window_hold``'s, on the unit with every
+  input free (all three proofs in ``tests/formal/port_arb/``).
+* Scheduler STATE: an idle or waiting channel is WAITING exactly while the
+  FIFO model's level is not zero, also while a refill hides its head.
 * Round-robin bounds are exact: with CHANNELS - 2 the proofs fail.
 
 Parameters
@@ -553,15 +703,26 @@ the proof starts in reset      every wrapper                                    
 zeroize done stays set         port arbiter, scrubber, scheduler                 iv_zeroize (ZERO_DONE until reset)
 grant only for a request       scrubber, front end                               iv_port_arb (proved above)
 pool read answers in t + 3     port arbiter (fix queue input), front end         unit interfaces, iv_pool
-bus window grant within 16     front end                                         specification, pool port bounds
+bus window grant within 16     front end                                         iv_port_arb
+                                                                                 (p_bus_slot_within_bound)
+write queue writes only;       port arbiter                                      iv_write_queue; iv_port_arb_wq
+after 8 grants in one bus                                                        (p_bus_wait_wq_drained)
+wait no request
 STB only with CYC              front end                                         Wishbone B4
 credit taken only when free;   write queue                                       iv_access_seq, iv_lane_dp,
 push only for a taken credit                                                     iv_gs_unit
+credit rules of the            write-queue premise (iv_port_arb_wq)              iv_access_seq, iv_lane_dp,
+sequencer, lane datapath and                                                     iv_gs_unit (its commit hold:
+gather/scatter unit                                                              p_no_take_while_window_req)
 one pick a cycle, one-hot      group checker                                     iv_scheduler (rr_pick)
 head frozen while active,      group checker                                     specification, start arbitration
 reserved, picked or checked                                                      (the FIFO head stays until pop)
 reservation on a WAIT verdict  group checker                                     iv_scheduler (resv_take)
 abort sources differ           scheduler                                         unit interfaces, iv_scheduler
+FIFO model: a level of depth   scheduler                                         iv_cmd_fifo, iv_cmd_store; front
+3, refills of any length,                                                        end (push to a full FIFO refused)
+push only when not full; a
+flush keeps its push
 sequencer: two contexts,       scheduler                                         unit interfaces, iv_access_seq
 one report each, in order,
 within 4 cycles (fairness)
@@ -586,6 +747,113 @@ write queue (the top-level watchdog tests cover that); the scrubber's whole
 sweep period is the top-level tests' (its due times and address walk are
 proved).
 
+sram_edac
+---------
+
+``tests/formal/sram_edac_seq/`` and ``tests/formal/sram_edac_mem_port/``
+hold the companion block's proofs: the pin protocol and the operation
+boundaries of the pin sequencer, and the request queue of the memory port.
+Same runner, same rules, every proof starts in reset. Result of the last
+run (``run_formal.py sram_edac_seq sram_edac_mem_port``, 2 jobs): all 30
+properties PASS, 4 proofs; the two memory port proofs are the longest, 60
+to 110 s each with other builds running.
+
+==================  =============================  ==================================  ======================  ======
+unit                property                       concurrent twin                     parameters, engine      result
+==================  =============================  ==================================  ======================  ======
+sram_edac_seq       p_no_oe_we_overlap             a_no_oe_we_overlap                  defaults, abc pdr       PASS
+sram_edac_seq       p_one_chip_select              a_one_chip_select                   defaults, abc pdr       PASS
+sram_edac_seq       p_strobe_under_chip_select     a_strobe_under_chip_select          defaults, abc pdr       PASS
+sram_edac_seq       p_no_drive_with_oe             a_no_drive_with_oe                  defaults, abc pdr       PASS
+sram_edac_seq       p_drive_enables_together       a_drive_enables_together            defaults, abc pdr       PASS
+sram_edac_seq       p_drive_only_in_write          a_drive_only_in_write               defaults, abc pdr       PASS
+sram_edac_seq       p_drive_after_read_turnaround  a_drive_after_read_turnaround       defaults, abc pdr       PASS
+sram_edac_seq       p_address_still_under_strobe   a_address_still_under_strobe        defaults, abc pdr       PASS
+sram_edac_seq       p_write_data_under_strobe      a_write_data_stable                 defaults, abc pdr       PASS
+sram_edac_seq       p_write_data_held              a_write_data_held_to_hold           defaults, abc pdr       PASS
+sram_edac_seq       p_reset_strobes_inactive       a_reset_strobes_inactive            defaults, abc pdr       PASS
+sram_edac_seq       p_reset_pins_cleared           a_reset_pins_cleared                defaults, abc pdr       PASS
+sram_edac_seq       p_take_at_boundary             a_take_at_boundary                  defaults, abc pdr       PASS
+sram_edac_seq       p_pop_only_valid_head          a_no_pop_without_head (mem port)    defaults, abc pdr       PASS
+sram_edac_seq       p_grant_only_requested         a_grant_needs_request (scrubber)    defaults, abc pdr       PASS
+sram_edac_seq       p_scrub_yields_to_head         a_scrub_yields_to_head              defaults, abc pdr       PASS
+sram_edac_seq       p_head_wait_bounded            a_head_wait_bounded                 defaults, abc pdr       PASS
+sram_edac_seq       p_result_in_pop_order          a_result_in_pop_order               defaults, abc pdr       PASS
+sram_edac_seq       p_results_pending_bounded      a_results_pending_bounded           defaults, abc pdr       PASS
+sram_edac_mem_port  p_ack_err_exclusive            a_ack_err_exclusive                 WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_no_response_without_request  a_no_response_without_request       WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_outstanding_bounded          a_outstanding_bounded               WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_stall_while_full             a_stall_while_full                  WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_response_in_order            a_response_in_order                 WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_answer_when_due              a_answer_when_due                   WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_levels_bounded               a_levels_bounded                    WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_unanswered_level             a_unanswered_level                  WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_pointers_follow_levels       a_pointers_follow_levels            WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_head_in_order                a_head_in_order                     WBUF_DEPTH 1-4, pdr     PASS
+sram_edac_mem_port  p_done_slot_live               a_done_slot_live                    WBUF_DEPTH 1-4, pdr     PASS
+==================  =============================  ==================================  ======================  ======
+
+Notes:
+
+* TMR: each proof script connects copies b and c of the unit's
+  ``iv_tmr_reg`` to copy a, so the state register is one register: the
+  fault-free TMR register, whose vote equals a plain register (TMR register
+  proof above). Upsets are the fault tests'. With the three copies kept, the
+  pin proof had not finished after 15 minutes; with one it takes 40 s.
+* Pins: address and chip selects change only with both strobes high, and a
+  write's data only after its hold, except at the edge at which a strobe
+  rises when its operation has HOLD = 0 (the next setup starts there). The
+  strobes and drive enables go inactive in the cycle reset asserts; the
+  address, chip selects and data are cleared at the next edge. So the
+  address property holds through reset, and data hold is not claimed for a
+  write cut by reset (specification, reset in operation).
+* Turnaround: the first write after a read drives no sooner than the read's
+  HOLD plus the write's TA_RW after ``oe_n`` rises (the SRAM model's check),
+  with TIMING free to change between operations. A reset in between clears
+  the sequencer's turnaround state; the proof does not count across it.
+* Boundaries: a waiting queue head is passed over at 5 boundaries at most
+  (the write-back of the read before it, the request that write-back
+  parked, a scrub read, that request's write-back parking the scrub read,
+  the scrub read resumed) and taken at the next. The bound of 6 is exact:
+  at 5 the proof fails, and without the scrub yield it fails (a scrub read
+  at every boundary starves the head).
+  At most 2 results are outstanding (a read's decode follows the next pop).
+* Memory port: every WBUF_DEPTH, in two proofs of the same wrapper (1 to 3
+  in one, 4 alone: all four in one proof take 5 minutes). The response from
+  a result stored while an earlier response is due is reachable only from
+  WBUF_DEPTH = 3: a fault planted in it is caught at 3 and 4, not at 2.
+* Checked by planted faults in copies of the RTL: the address, chip-select
+  and data flops back on the asynchronous reset, no address in the hold
+  phase, TA_RW from the previous operation's TIMING, no scrub yield, a
+  read's result on the wrong slot; each fails its proof.
+
+=============================  ==================  ==========================================
+assumption                     where               source
+=============================  ==================  ==========================================
+the proof starts in reset      every wrapper       reset synchronisers
+SETUP and WRWIDTH not 0        sequencer           sram_edac_regs refuses them
+                                                   (a_timing_supported)
+queue head and scrub address   sequencer           sram_edac_mem_port (decode at acceptance),
+mapped; no head needing no                         sram_edac_regs (scrub range)
+pins
+queue head held until popped   sequencer           sram_edac_mem_port (a request not taken
+(boundaries proof)                                 at once is queued)
+pops only a valid head; one    memory port         sram_edac_seq (p_pop_only_valid_head,
+result per popped read or                          p_result_in_pop_order)
+RMW, in pop order
+=============================  ==================  ==========================================
+
+Everything else is free: TIMING, CTRL and the diagnostics every cycle, the
+pads' data and check bits (so every decode outcome), the scrub request and
+address, the Wishbone requests and the protection ranges, and when the
+sequencer model reports. What these proofs do not show: the specification's
+cycle bounds (a request answered within ``(WBUF_DEPTH + 1) x (T_RMW +
+T_SCRUB + 2 TA)`` cycles, a due scrub read started within W): the proofs
+bound boundaries and outstanding results, not cycles, and simulation covers
+the rest; the strobe lengths and the SETUP lead in cycles, which the SRAM
+model checks in every test; the register file and the scrubber, which have
+bound checkers only.
+
 Mutation testing
 ================
 
@@ -594,16 +862,51 @@ deliberate test bugs, one-line faults on lines drawn once by
 ``tests/mutants/draw.py`` (``shuf`` with the recorded seed 20261219 over the
 engine's statement lines, 15 from lines that look like control logic and 15
 from the rest; the draw's output is kept beside it). Each row names the file
-and line, the old and new text, whether the line is control logic (22 of the
-30 are), the test that runs against it and the result. ``tests/mutants/run.py``
-plants each fault in a copy of the tree under ``build/mutants/``, never in
-the product, and runs the row's test there. A kill is a failed cocotb test:
-an assertion, a model mismatch or the testbench's cycle watchdog; a build
-error, a crash or a wall-clock time-out is no kill, and a line that no
-longer matches its old text fails the run.
+and line (where the drawn line stands in the present RTL; the draw record
+keeps where it stood when drawn), the old and new text, whether the line is
+control logic (22 of the 30 are), the test that runs against it and the
+result. The scheduler's WAITING rule and the gather/scatter unit's commit hold
+moved nine rows (2, 5, 11, 15, 20, 23, 24, 26 and 30), their text unchanged.
+``tests/mutants/run.py`` plants each fault in a copy of the tree under
+``build/mutants/``, never in the product, and runs the row's test there. A
+kill is a failed cocotb test: an assertion, a model mismatch or the
+testbench's cycle watchdog (a failed assertion that stops the simulator before
+cocotb's summary counts as an assertion kill); a build error, a crash or a
+wall-clock time-out is no kill, and a line that no longer matches its old text
+fails the run.
 
-Last run, over all 30 rows: 30 killed (8 by an assertion, 22 by a model
-mismatch or a watchdog), none waived.
+Last run over all 30 rows, on the RTL before those two changes: 30 killed (8
+by an assertion, 22 by a model mismatch or a watchdog), none waived.
+
+sram_edac has its own table, ``tests/mutants/sram_edac.tsv``: 30 rows drawn
+once by the same script over sram_edac's own units (``draw.py 20261220
+--list rtl/sram_edac.f --own 'rtl/sram_edac*.sv'``: the package and the
+shared ``iv_tmr_reg`` and ``iv_reset_sync`` left out; 236 control and 277
+other candidate lines, 15 of each drawn; 20 of the 30 lines judged control
+logic). The record is ``tests/mutants/draw_sram_edac_20261220.txt``. The
+engine's draw, run on the tree it was drawn from, still reproduces its
+record. ``make mutants`` runs both tables (``run.py --table``) and fails if
+either fails; at most two rows of each table are waived. Every sram_edac
+row runs ``test_sram_edac[defaults]`` but row 1, which runs
+``test_sram_edac_corners[depth4]``.
+
+Last run of the sram_edac table over all 30 rows (two at a time, 14 minutes):
+28 killed (11 by an assertion, 17 by a model mismatch or a watchdog), 2
+survivors. Row 1 (``scrub_yield`` set instead of cleared when the sequencer
+goes idle) let a bus request that reaches the idle sequencer at the boundary
+where a scrub read is due go first; the scrub read still started within W, so
+no figure caught it. The sequencer's bound checker asserts the specification's
+order (``a_scrub_before_head``: a due scrub read goes before the queue head
+unless the last operation taken was a scrub read), and the corner test
+``test_scrub_due_at_idle_boundary`` makes that meeting; run again against it,
+row 1 is killed by that assertion. The table stands at 29 killed (12 by an
+assertion, 17 by a model mismatch or a watchdog) and 1 survivor, waived:
+
+* row 30 (reset value of the capture register): equivalent. The line runs
+  only in reset, and the capture register is read only after a capture has
+  loaded it (a bus read's decode, the merge cycle and DIAG_LAST_CB all follow
+  a capture). eqy does not prove it: its partition proofs compare the flop's
+  own reset value.
 
 Not yet run
 ===========

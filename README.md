@@ -60,9 +60,8 @@ above.
 | `tests/model/` | the engine's Python reference model and Hsiao code |
 | `tests/sram_models/` | the project's behavioural models of the SRAM macros |
 | `tests/coverage/` | the coverage merge and report script |
-| `tests/formal/` | formal wrappers (one per unit), SymbiYosys scripts and their driver |
-| `tests/mutants/` | the mutation table (deliberate test bugs), the script that drew its lines and the one that runs it |
-| `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere |
+| `tests/formal/` | formal wrappers (one folder per unit, both blocks), SymbiYosys scripts and their driver |
+| `tests/mutants/` | the two mutation tables (deliberate test bugs: `mutants.tsv` for the engine, `sram_edac.tsv`), the script that drew their lines with its records, and the one that runs them |
 | `flow/` | elaboration check, macro black boxes, OpenROAD flow settings (`config.mk`, `constraint.sdc`, `pdn.tcl`; `sram_edac/`), the `make synth` timing script and report reader, the `make pnr` report script and gate-level checks (`gatesim/`) |
 | `doc/` | specification |
 
@@ -90,15 +89,17 @@ The test command, which CI runs through `.ci/run`:
   net, or any Yosys warning it cannot classify.
 - `make coverage`: the `make test` suite again with Verilator line, branch
   and user coverage, merged by `verilator_coverage`; fails under 90% line or
-  branch coverage of the engine's synthesizable RTL, on an unhit cover point
-  of the test plan, a missing data file or a failed test.
+  branch coverage of the engine's or of sram_edac's synthesizable RTL (a gate
+  each), on an unhit cover point of the test plan, a missing data file or a
+  failed test.
 - `make formal`: SymbiYosys proofs (k-induction or PDR) of the key control
   properties, one line per property: PASS, FAIL or UNKNOWN; anything but
   all-PASS fails.
 - `make mutants`: the 30 deliberate one-line faults of
-  `tests/mutants/mutants.tsv`, each planted in a copy of the tree and run
-  against its test; fails on a survivor that is not waived, a build error, a
-  time-out or a line that no longer matches the table.
+  `tests/mutants/mutants.tsv` and the 30 of `tests/mutants/sram_edac.tsv`,
+  each planted in a copy of the tree and run against its test; fails on a
+  survivor that is not waived, more than two waivers in a table, a build
+  error, a time-out or a line that no longer matches its table.
 
 Outside CI:
 
@@ -192,14 +193,20 @@ engine through its own file lists.
 | WBUF_DEPTH | 2 | 1 to 4 |
 
 Tests (`tests/sram_edac/`, part of `make test`): an asynchronous SRAM model
-that checks the pin protocol every cycle and has a bit-flip backdoor, a
-Python reference model written from the specification, and 16 cocotb tests
-(register map, random traffic with configuration changes, single-bit upsets,
-double-bit upsets under each policy, counter saturation, scrub under load,
-write protection, diagnostics, bank switching, timing sweep, reset in
-operation with posted writes in flight, random initial state, TMR upsets,
-write-back hazards, interrupt timing) at three parameter sets: the defaults,
-(ADDR_W, BANKS, WBUF_DEPTH) = (10, 4, 4) and (10, 1, 1).
+that checks the pin protocol every cycle, and in every instant that no
+address, chip-select or data pin changes as a strobe rises (at reset as in
+operation), with a bit-flip backdoor; a Python reference model written from
+the specification; 18 cocotb tests (register map, random traffic with
+configuration changes, single-bit upsets, double-bit upsets under each
+policy, counter saturation, scrub under load, scrub policies, write
+protection, diagnostics, bank switching, timing sweep, reset in operation
+with posted writes in flight and resets inside write and read strobes,
+random initial state, TMR upsets, write-back hazards, interrupt timing, the
+shortest scrub interval at the reset timing, a sweep of short scrub
+intervals under load) at three parameter sets: the defaults, (ADDR_W, BANKS,
+WBUF_DEPTH) = (10, 4, 4) and (10, 1, 1); and two corner tests at
+WBUF_DEPTH = 4 (a read result waiting in its slot, a bus read meeting a due
+scrub read at an idle boundary).
 
 Measured by `make test` (the `sram_edac` lines of its printout), at the
 minimum timing (SETUP = 1, no wait states, no hold) and over ten swept
@@ -242,8 +249,10 @@ One list, a line and a reason each.
 - **Place and route of the engine not run**: `make pnr` and the gate-level
   checks exist and pass on sram_edac, but a layout of the engine at this
   cell count cannot finish inside a working session (sram_edac's 10,000
-  cells took over two hours); 75 MHz after layout is not shown for the
-  engine and its gate-level checks have not run on a netlist.
+  cells took an hour and a half on four cores); 75 MHz after layout is not
+  shown for the engine and its gate-level checks have not run on a netlist.
+  Its SDC now carries minimum port delays too, so hold at its ports is
+  checked by the layout's sign-off when it runs, not before.
 - **Icarus and the SRAM model**: Icarus 13 evaluates `$countones` of an
   inverted vector wrongly, so under Icarus the asynchronous SRAM model's
   "one chip select at a time" check fires falsely; the gate-level test makes
@@ -256,14 +265,35 @@ One list, a line and a reason each.
   aim (limit 120 minutes); on two cores it would exceed the limit.
 - **sram_edac back-to-back reads at WBUF_DEPTH = 1**: with a one-entry
   request queue the next read is accepted only when the previous one is
-  answered, so reads in one bank run one per up to T_RD + 2 cycles instead
-  of T_RD (4 instead of 2 at the minimum timing). `test_sram_edac[narrow_timing]`
-  measures it and is a strict expected failure (it fails the day the figure
-  is met). The defaults (WBUF_DEPTH = 2) meet it.
+  answered, so reads in one bank run one per max(T_RD, 3 + SETUP + RDWAIT)
+  cycles instead of T_RD: the figure is missed wherever HOLD < 2 (4 instead
+  of 2 at the minimum timing). The timing sweep of `test_sram_edac[narrow]`
+  asserts that exact figure in every setting, so it fails the day the
+  target is met. The defaults (WBUF_DEPTH = 2) meet it.
 - **sram_edac partial write at slow write strobes**: the partial-write figure
   (2 x read time + 2) holds only where 2 HOLD + WRWIDTH + TA_RW <= 5 +
   RDWAIT (specification); at the reset timing a partial write takes 68
   cycles against 52. Measured, not gated, by `make test`.
+- **sram_edac proofs not complete**: `make formal` proves the pin
+  protocol, the reset order of the pins, the take order and the scrub yield
+  of the pin sequencer and the in-order responses of the memory port, with
+  two of the three TMR copies tied to the first (the fault-free register;
+  with all three the pin proof did not finish in 15 minutes). Not proved:
+  the specification's cycle bounds (response bound and scrub start bound W;
+  the proofs bound boundaries and outstanding results, the tests measure
+  the cycles), the cycle counts of strobes, SETUP and TA_BANK (checked by
+  the SRAM model in simulation), the register unit and the scrubber (bound
+  checkers only), and TMR upsets.
+- **sram_edac turnaround across reset**: a reset between a read and the
+  next write clears the sequencer's turnaround state, so the first write
+  after reset may drive earlier than the read's HOLD + TA_RW after `oe_n`
+  rose (found by the pin proof). Reset itself keeps every pin idle for at
+  least three cycles, so no contention was seen, but the specification does
+  not yet say that reset cycles count as the turnaround.
+- **sram_edac scrub rate at short intervals**: a scrub read that falls due
+  while the previous one still waits is merged into it and not made up, so
+  at a SCRUB_INTERVAL shorter than a scrub read's wait the range is swept
+  more slowly than one word per interval (specification, "Scrubber").
 - **sram_edac pin flops unprotected**: the pin and response flops are plain
   flops reloaded every cycle from voted state, so an upset lasts one cycle,
   but a flipped `we_n` or chip-select flop can strobe the SRAM for that
@@ -300,7 +330,19 @@ One list, a line and a reason each.
   destination, and list the checker assertions such an upset breaks.
 - **Latency margin**: the element-wise latency has 3 cycles of margin at
   R = 256 (789 of 792); fix write-backs caused by upsets during a command
-  take port slots too and can use that margin up.
+  take port slots too and can use that margin up. At the second parameter
+  set the margins to the parameter-scaled bound are 14 to 18 cycles.
+- **Gather/scatter bound argument loose by one slot**: the specification's
+  argument ("Cycle bound": k <= ceil(T / SCRUB_INTERVAL) with T = S + k + 24)
+  allows one scrub slot more than the term ceil((S + 24) / (SCRUB_INTERVAL -
+  1)) when the port really idles all 24 cycles. Every measured case meets
+  the stated bound with a margin of 10 or more, but the argument does not
+  prove it.
+- **Window stream slows gathers and scatters**: the gather/scatter unit
+  commits nothing while a pool window request stands (so the window bound
+  holds); a window read issued in every cycle after the previous response
+  stretches the issue's R = 16 scatter from 213 to 279 cycles. The
+  gather/scatter cycle bound is stated for a command alone on the engine.
 - **Wishbone master**: the master of cocotbext-wishbone keeps one request in
   flight, so the top-level tests drive back-to-back pipelined traffic with
   their own small master and use cocotbext-wishbone's for one test only.
