@@ -638,11 +638,13 @@ twelve timing settings) with the bound checkers on. The tests of section 9
 are separate.
 
 Stock-flow synthesis and floorplan (``make synth-edac``, default parameters,
-run before the scrub-yield bit and the second reset synchronizer were added):
-10,001 cells, 1,657 flops (999 in the four TMR registers, all three copies
-kept), 163,000 um2 before the floorplan; slow-corner setup slack 6.82 ns
-register to register and 3.91 ns from a port (memory-port inputs through the
-fall-through head into the sequencer's state), with ideal wires.
+this revision): 9,974 cells, 1,662 flops (the four TMR registers kept all
+three copies); with ideal wires the slow-corner setup slack is 6.30 ns
+register to register and 3.35 ns from a port (memory-port inputs into the
+SRAM address flops). The reset synchronizer's keep attributes matter here:
+without them Yosys merges the two synchronizers, the pins' synchronous clear
+hangs on the whole reset net, which the flow buffers only at placement, and
+the register-to-register slack before placement falls to 1.71 ns.
 
 Layout and gate-level checks
 ----------------------------
@@ -694,22 +696,24 @@ check that at most one chip select is low misfires under Icarus; the
 gate-level test makes that check itself on the pins and takes every other
 kind of protocol violation from the model.
 
-Figures of ``make pnr BLOCK=sram_edac`` at the default parameters (three
-cores on a shared machine, 2 h 23 min, of which detailed routing 1 h 53 min):
+Figures of ``make pnr BLOCK=sram_edac`` at the default parameters, with the
+minimum port delays, on this revision's RTL less the reset synchronizer's
+keep attributes (the two synchronizers merged; four cores on a shared
+machine, 1 h 27 min, of which detailed routing 1 h 18 min):
 
 =========================  ===================================================
-routing                    10,087 nets routed, 0 unrouted; 0 router DRC
+routing                    10,299 nets routed, 0 unrouted; 0 router DRC
                            violations; 0 instances off the power grid
-slow corner (1.08 V)       setup WNS +0.887 ns, TNS 0 (``mem_adr_i[19]`` into
-                           the SRAM data-out flops); hold WNS +0.206 ns, TNS 0
-fast corner (1.32 V)       setup WNS +5.833 ns, TNS 0; hold WNS +0.030 ns,
-                           TNS 0 (the synchronizer's second flop)
-reset recovery / removal   +8.03 / +0.82 ns slow, +11.08 / +0.25 ns fast
-cells, area, utilisation   10,037 standard cells, 167,407 um2, 56.8 %
+slow corner (1.08 V)       setup WNS +0.497 ns, TNS 0 (``mem_adr_i[13]`` into
+                           the SRAM data-out flops); hold WNS +0.344 ns, TNS 0
+fast corner (1.32 V)       setup WNS +5.692 ns, TNS 0; hold WNS +0.013 ns,
+                           TNS 0 (bus outputs against their -0.35 ns minimum)
+reset recovery / removal   +7.94 / +0.70 ns slow, +11.03 / +0.21 ns fast
+cells, area, utilisation   10,248 standard cells, 171,951 um2, 58.4 %
 gate-level checks          reset check: 33 non-data outputs known and idle
                            for 2,000 cycles; top-level test passed
 =========================  ===================================================
 
-The flow's final report also counts 97 nets over the cell library's fanout
+The flow's final report also counts 99 nets over the cell library's fanout
 limit (no slew or capacitance violation); the sign-off criteria above do not
-include it.
+include it. KLayout DRC and LVS were not run.

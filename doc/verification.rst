@@ -375,9 +375,9 @@ How the figures are computed:
 Figures
 -------
 
-Measured by one complete ``make coverage`` run of the whole suite, before the
-last four stimuli below were added and before the scheduler's WAITING rule and
-the gather/scatter unit's commit hold changed the RTL (not re-measured since):
+Measured by one complete ``make coverage`` run of the whole suite in a
+clean-clone ``.ci/run`` on this revision's RTL (every cover point of the table
+below hit):
 
 ==============================  ===============  ===============
 file                            line             branch
@@ -387,15 +387,10 @@ file                            line             branch
 ``iv_lane_dp.sv``               66 / 69          48 / 50
 ``iv_frontend.sv``              81 / 81          47 / 48
 every other synthesized file    100%             100%
-total                           400 / 403 99.3%  475 / 484 98.1%
+total                           401 / 404 99.3%  481 / 490 98.2%
 ==============================  ===============  ===============
 
-Four cover points were unhit in that run: the int16 scalar form of AXPY,
-GATHER and SCATTER (``c_cmd_*_int16_sf``) and a double-bit upset in the old
-destination word of a partial tail (``c_dbe_vd_tail``). The rejection test
-now pushes the three int16 scalar-form commands and the double-bit upset
-test poisons a partial tail's old destination word; the complete run with
-them is the one CI makes.
+sram_edac in the same run: 133 / 133 lines and 186 / 186 branches.
 
 sram_edac, measured by its tests alone (``IV_COVERAGE_DIR=<data>
 python3 -m pytest -n 2 tests/sram_edac``, then ``report.py <data> <out>
@@ -568,14 +563,9 @@ write queue proof, 5 in the write-queue premise proof). With sram_edac's 41
 lines (its 30 properties below, the memory port's 11 printed by each of its
 two proofs), ``make formal`` prints 135 property lines.
 
-Result of the last complete ``make formal``, before the scheduler's WAITING
-rule and the bus-bound proofs landed: all 58 properties then listed PASS (and
-the strengthening), 3 min wall on 8 cores with other builds running; the
-longest proof is the group checker's hazard proof (about 3 min). The 6 added
-since (``p_waiting_iff_queued``, ``p_bus_slot_within_bound`` and the proofs
-``iv_gs_window_hold`` and ``iv_port_arb_wq``) PASS in runs of
-``run_formal.py`` on their unit folders (``scheduler``, ``port_arb``), not yet
-in a complete ``make formal``.
+Result of the last complete ``make formal`` (a clean-clone ``.ci/run`` of this
+revision's proofs, 8 cores): all 135 property lines PASS in 202 s; the
+longest proof is the group checker's hazard proof.
 
 =============  ===========================  ==========================================  =========================  ======
 unit           property                     concurrent twin                             parameters, engine         result
@@ -754,9 +744,9 @@ sram_edac
 hold the companion block's proofs: the pin protocol and the operation
 boundaries of the pin sequencer, and the request queue of the memory port.
 Same runner, same rules, every proof starts in reset. Result of the last
-run (``run_formal.py sram_edac_seq sram_edac_mem_port``, 2 jobs): all 30
-properties PASS, 4 proofs; the two memory port proofs are the longest, 60
-to 110 s each with other builds running.
+run (the complete ``make formal`` above): all 30 properties PASS, 4 proofs;
+the two memory port proofs are the longest (60 to 110 s each in an earlier
+run beside other builds).
 
 ==================  =============================  ==================================  ======================  ======
 unit                property                       concurrent twin                     parameters, engine      result
@@ -875,8 +865,9 @@ cocotb's summary counts as an assertion kill); a build error, a crash or a
 wall-clock time-out is no kill, and a line that no longer matches its old text
 fails the run.
 
-Last run over all 30 rows, on the RTL before those two changes: 30 killed (8
-by an assertion, 22 by a model mismatch or a watchdog), none waived.
+Last run over all 30 rows, a clean-clone ``.ci/run`` on the present RTL: 30
+killed (8 by an assertion, 22 by a model mismatch or a watchdog), none
+waived.
 
 sram_edac has its own table, ``tests/mutants/sram_edac.tsv``: 30 rows drawn
 once by the same script over sram_edac's own units (``draw.py 20261220
@@ -899,8 +890,9 @@ no figure caught it. The sequencer's bound checker asserts the specification's
 order (``a_scrub_before_head``: a due scrub read goes before the queue head
 unless the last operation taken was a scrub read), and the corner test
 ``test_scrub_due_at_idle_boundary`` makes that meeting; run again against it,
-row 1 is killed by that assertion. The table stands at 29 killed (12 by an
-assertion, 17 by a model mismatch or a watchdog) and 1 survivor, waived:
+row 1 is killed by that assertion. The same clean-clone ``.ci/run`` ran all
+30 rows: 29 killed (14 by an assertion, 15 by a model mismatch or a
+watchdog) and 1 survivor, waived:
 
 * row 30 (reset value of the capture register): equivalent. The line runs
   only in reset, and the capture register is read only after a capture has

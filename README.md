@@ -123,11 +123,11 @@ engine yet (known issues).
 
 ## Measured targets
 
-Measured by `make test` (the `targets`, `gather_scatter` and `second_params`
-groups of `tests/top/test_top.py`, with the scrubber running), which prints
-the figures at the end of its run and fails when one is missed. Worst
-figures of the last run; cycles from the CMD_HI acknowledge to the DONE
-interrupt.
+Measured by `make test` (the `targets`, `gather_scatter`, `second_params` and
+`window_bound` groups of `tests/top/test_top.py`, with the scrubber running),
+which prints the figures at the end of its run and fails when one is missed.
+Worst figures of the last run (a clean-clone `.ci/run` on this revision's
+RTL); cycles from the CMD_HI acknowledge to the DONE interrupt.
 
 | target | limit | measured |
 |---|---|---|
@@ -140,6 +140,10 @@ interrupt.
 | scrub sweep of all 512 words (requirements) | 40,000 | 32,768 |
 | gather and scatter, R = 64, identity, random and all-equal indices at both widths (specification, "Gather/scatter unit") | S + ceil((S + 24) / 63) + 24 each | every case met, smallest margin 10 (scatter int8 all-equal: 212 of 222) |
 | the same at the second parameter set, R = 256 | S + ceil((S + 24) / 15) + 24 each | every case met, smallest margin 11; scatter int8 random 5,125 of 5,142 |
+| element-wise command at the second parameter set, R = 512 in place, every operation and width (specification, "Targets") | max(3R + 24, S + ceil((S + 24) / 15) + 24) = 1,664 | 1,648 |
+| the same, R = 256 / partial tail R = 341 / R = 512 with both sources one group (S = 2R) | 845 / 1,117 / 1,560 | 828 / 1,101 / 1,100 |
+| dot product at the second parameter set, R = 512 / R = 256, both widths | 1,118 / 572 | 1,104 / 557 |
+| pool window read, acceptance to ACK, beside gathers and scatters, both parameter sets (specification, "Pool port") | 1 + 16 + 3 = 20 | 11 |
 
 S is the pool slots the command needs for its actual indices (the model's
 `gs_slot_count`). A bound checker asserts in every top-level test that a
@@ -167,9 +171,9 @@ Measured by the second CI tier:
 
 | figure | target | measured |
 |---|---|---|
-| `make formal`: properties proved by k-induction or PDR | all | 83 of 83 PASS (58 of the test plan, 25 helper invariants); 3 min on 8 cores alone, 7 min beside other builds |
-| `make mutants`: deliberate one-line faults killed | 30, at most 2 waived | 30 of 30 killed (`tests/mutants/mutants.tsv`) |
-| `make coverage`: line / branch coverage of the engine's synthesizable RTL, cover points | 90% / 90%, all hit | 400 / 403 lines (99.3%), 475 / 484 branches (98.1%); every cover point but four hit in that run, and the four (int16 scalar form of AXPY, GATHER, SCATTER; a double-bit upset in a partial tail's old destination word) have had stimulus since (`doc/verification.rst`) |
+| `make formal`: properties proved by k-induction or PDR | all | 135 of 135 lines PASS in 202 s on 8 cores: the engine's 94 (64 of the test plan, 30 helper invariants) and sram_edac's 30 properties (41 lines: the memory port's 11 run at two queue depths) |
+| `make mutants`: deliberate one-line faults killed | 30 per table, at most 2 waived | engine 30 of 30 killed (`tests/mutants/mutants.tsv`); sram_edac 29 of 30 killed, 1 waived as equivalent (`tests/mutants/sram_edac.tsv`) |
+| `make coverage`: line / branch coverage of the synthesizable RTL, cover points | 90% / 90% per block, all hit | engine 401 / 404 lines (99.3%), 481 / 490 branches (98.2%); sram_edac 133 / 133 lines, 186 / 186 branches (100%); every cover point of the test plan hit |
 
 ## sram_edac
 
@@ -218,18 +222,34 @@ settings:
 | back-to-back reads in one bank | one word per 2 + wait states | 2 at the minimum, T_RD in every swept setting (WBUF_DEPTH >= 2; WBUF_DEPTH = 1 misses, known issues) |
 | posted write, acceptance to ACK | 1 | 1 |
 | partial write, acceptance to ACK | 2 x read time + 2 | 6 of 10 at the minimum; within the target in every swept setting with 2 HOLD + WRWIDTH + TA_RW <= 5 + RDWAIT (specification) |
-| scrub of 64 words every 32 cycles under full bus load | 2,028 (specification's bound) | 2,019 to 2,024 |
+| scrub of 64 words every 32 cycles under full bus load | 2,035 (specification's bound) | 2,021 to 2,026 |
+| a due scrub read's start after falling due (specification's W) | W (14 at the minimum timing, 156 at the reset timing) | reached, never exceeded, at HOLD 0 and HOLD > 0 |
+| a bus request's answer at any SCRUB_INTERVAL (specification's bound) | (WBUF_DEPTH + 1) x (T_RMW + T_SCRUB + 2 TA) | SCRUB_INTERVAL 16 at the reset timing: 51 cycles (bound 444); short-interval sweep under load: 612 to 633 of 740 (WBUF_DEPTH 4), 325 to 338 of 444 (defaults) |
 
-Measured by `make synth-edac` (slow corner, ideal wires): 10,001 cells,
-1,657 flops (999 of them TMR copies, all kept), worst register-to-register
-slack 6.82 ns, worst port path +3.91 ns. Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, one
-run): 10,087 nets routed, none unrouted, no router DRC violation; setup WNS
-+0.887 ns (slow corner) and +5.833 ns (fast), hold WNS +0.206 ns and
-+0.030 ns, no negative slack at either corner; 10,037 cells, 167,407 um2,
-56.8% utilisation; both gate-level checks on the routed netlist (reset from
-unknown state in Icarus, then idle; the top-level netlist test against the
-model) pass. Detailed routing took about two hours on three cores of a
-loaded machine.
+Measured by `make synth-edac` (slow corner, ideal wires; one run on the RTL
+of this revision): 9,974 cells, 1,662 flops (all four TMR registers kept
+their three copies), worst register-to-register slack 6.299 ns, worst port
+path +3.347 ns (memory-port inputs into the SRAM address flops). A run
+before the reset synchronizer's keep attributes measured 1.706 ns register
+to register: Yosys had merged the two synchronizers, so the pins'
+synchronous clear hung on the whole unbuffered reset net.
+
+Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, one
+run with the SDC's minimum port delays on the RTL of this revision less the
+reset synchronizer's keep attributes, so with the two synchronizers merged;
+four cores of a loaded machine, 1 h 27 min of which detailed routing
+1 h 18 min):
+10,299 nets routed, none unrouted, no router DRC violation; setup WNS
++0.497 ns (slow corner, `mem_adr_i` into the SRAM data-out flops) and
++5.692 ns (fast), hold WNS +0.344 ns (slow) and +0.013 ns (fast, the bus
+outputs against their -0.35 ns minimum delay), no negative slack at either
+corner; reset recovery and removal +7.94 / +0.70 ns slow, +11.03 / +0.21 ns
+fast; 10,248 cells, 171,951 um2, 58.4% utilisation; both gate-level checks
+on the routed netlist (reset from unknown state in Icarus, then 2,000 idle
+cycles with 33 non-data outputs known; the top-level netlist test against
+the model) pass. The flow also counts 99 nets over the library's fanout
+limit (no slew or capacitance violation), which the sign-off criteria do
+not include. KLayout DRC and LVS were not run.
 
 ## Known issues
 
@@ -258,11 +278,10 @@ One list, a line and a reason each.
   "one chip select at a time" check fires falsely; the gate-level test makes
   that check itself on the pins (the Verilator tests use the model's own).
 - **CI time over its aim**: `.ci/run` on a clean clone, eight cores, beside
-  one other build for part of the time: lint 1.5 minutes, `make test` 24,
-  elab 1, `make coverage` 12, `make formal` 5; `make mutants` (four faults
-  at a time) did not finish before the figures were written, and took about
-  18 minutes in an earlier run. About an hour in all against the half-hour
-  aim (limit 120 minutes); on two cores it would exceed the limit.
+  one layout run: lint and `make test` 15 minutes, elab 1, `make coverage`
+  12.5, `make formal` 3.5, `make mutants` (60 faults, four at a time) 11:
+  about 44 minutes against the half-hour aim (limit 180 minutes). A machine
+  with fewer cores takes longer in proportion; that was not measured.
 - **sram_edac back-to-back reads at WBUF_DEPTH = 1**: with a one-entry
   request queue the next read is accepted only when the previous one is
   answered, so reads in one bank run one per max(T_RD, 3 + SETUP + RDWAIT)
