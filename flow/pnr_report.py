@@ -20,6 +20,7 @@ NUMBER = r"(-?\d+(?:\.\d+)?(?:e[-+]?\d+)?)"
 END_ROW = re.compile(rf"^(\S+) \(\S+\)\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}( \(VIOLATED\))?$")
 SUMMARY_ROW = re.compile(rf"^(\S+) \((\S+)\)\s+(\S+) \((\S+)\)\s+{NUMBER}$")
 NOISE = re.compile(r"^(Startpoint\s+Endpoint\s+Slack|Endpoint\s+Required\s+Actual\s+Slack|"
+                   r"Endpoint\s+Delay\s+Delay\s+Slack|"
                    r"\S+ group \S+|Required\s+Actual|-+|No paths found\.|)$")
 ROUTING = re.compile(r"^nets routed (\d+) unrouted (\d+)$")
 
