@@ -697,23 +697,27 @@ gate-level test makes that check itself on the pins and takes every other
 kind of protocol violation from the model.
 
 Figures of ``make pnr BLOCK=sram_edac`` at the default parameters, with the
-minimum port delays, on this revision's RTL less the reset synchronizer's
-keep attributes (the two synchronizers merged; four cores on a shared
-machine, 1 h 27 min, of which detailed routing 1 h 18 min):
+minimum port delays and ``HOLD_SLACK_MARGIN = 0.1``, on this revision (eight
+cores, 30 min, of which detailed routing 25 min):
 
 =========================  ===================================================
-routing                    10,299 nets routed, 0 unrouted; 0 router DRC
+routing                    10,409 nets routed, 0 unrouted; 0 router DRC
                            violations; 0 instances off the power grid
-slow corner (1.08 V)       setup WNS +0.497 ns, TNS 0 (``mem_adr_i[13]`` into
-                           the SRAM data-out flops); hold WNS +0.344 ns, TNS 0
-fast corner (1.32 V)       setup WNS +5.692 ns, TNS 0; hold WNS +0.013 ns,
-                           TNS 0 (bus outputs against their -0.35 ns minimum)
-reset recovery / removal   +7.94 / +0.70 ns slow, +11.03 / +0.21 ns fast
-cells, area, utilisation   10,248 standard cells, 171,951 um2, 58.4 %
+slow corner (1.08 V)       setup WNS +0.766 ns, TNS 0 (``mem_adr_i`` into the
+                           SRAM data-out flops); hold WNS +0.367 ns, TNS 0
+fast corner (1.32 V)       setup WNS +5.674 ns, TNS 0; hold WNS -0.003 ns,
+                           TNS -0.005 ns: ``reg_dat_o[1]`` and ``reg_ack_o``
+                           against their -0.35 ns minimum delay (missed)
+reset recovery / removal   +8.33 / +0.52 ns slow, +11.19 / +0.14 ns fast
+cells, area, utilisation   10,353 standard cells, 173,497 um2, 58.9 %
 gate-level checks          reset check: 33 non-data outputs known and idle
                            for 2,000 cycles; top-level test passed
+                           (``make gatesim`` run alone)
 =========================  ===================================================
 
-The flow's final report also counts 99 nets over the cell library's fanout
-limit (no slew or capacitance violation); the sign-off criteria above do not
-include it. KLayout DRC and LVS were not run.
+Two earlier layouts: the RTL before the reset synchronizer's keep attributes
+(the two synchronizers merged) met every check, fast hold +0.013 ns; this RTL
+without the hold margin missed fast hold by 7 ps on 19 bus outputs. The flow
+also counts 101 nets over the cell library's fanout limit (no slew or
+capacitance violation); the sign-off criteria above do not include it.
+KLayout DRC and LVS were not run.

@@ -36,6 +36,11 @@ export CORNERS = slow fast
 export DIE_AREA = 0 0 585 585
 export CORE_AREA = 20 20 565 565
 
+# Hold repair aims 0.1 ns above zero: without the margin the fast corner's
+# bus outputs, repaired to zero at clock tree synthesis, ended up to 7 ps
+# short after routing (19 outputs); with it, 3 ps on two (known issues).
+export HOLD_SLACK_MARGIN = 0.1
+
 # Fill cells only: the decap cells break rule M1.b of the PDK's DRC deck.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
 

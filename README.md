@@ -234,22 +234,21 @@ before the reset synchronizer's keep attributes measured 1.706 ns register
 to register: Yosys had merged the two synchronizers, so the pins'
 synchronous clear hung on the whole unbuffered reset net.
 
-Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, one
-run with the SDC's minimum port delays on the RTL of this revision less the
-reset synchronizer's keep attributes, so with the two synchronizers merged;
-four cores of a loaded machine, 1 h 27 min of which detailed routing
-1 h 18 min):
-10,299 nets routed, none unrouted, no router DRC violation; setup WNS
-+0.497 ns (slow corner, `mem_adr_i` into the SRAM data-out flops) and
-+5.692 ns (fast), hold WNS +0.344 ns (slow) and +0.013 ns (fast, the bus
-outputs against their -0.35 ns minimum delay), no negative slack at either
-corner; reset recovery and removal +7.94 / +0.70 ns slow, +11.03 / +0.21 ns
-fast; 10,248 cells, 171,951 um2, 58.4% utilisation; both gate-level checks
-on the routed netlist (reset from unknown state in Icarus, then 2,000 idle
-cycles with 33 non-data outputs known; the top-level netlist test against
-the model) pass. The flow also counts 99 nets over the library's fanout
-limit (no slew or capacitance violation), which the sign-off criteria do
-not include. KLayout DRC and LVS were not run.
+Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, with
+the SDC's minimum port delays, on the RTL and flow settings of this revision;
+eight cores, 30 minutes, of which detailed routing 25): 10,409 nets routed,
+none unrouted, no router DRC violation, no instance off the power grid;
+setup WNS +0.766 ns (slow corner) and +5.674 ns (fast); hold WNS +0.367 ns
+(slow) and **-0.003 ns (fast: two register-port outputs, `reg_dat_o[1]`
+and `reg_ack_o`, against their -0.35 ns minimum delay; TNS -0.005 ns;
+missed, known issues)**; reset recovery and removal +8.33 / +0.52 ns slow,
++11.19 / +0.14 ns fast; 10,353 cells, 173,497 um2, 58.9% utilisation.
+Both gate-level checks on the routed netlist (reset from unknown state in
+Icarus, then 2,000 idle cycles with 33 non-data outputs known; the top-level
+netlist test against the model) pass (`make gatesim`, run on its own since
+the sign-off report stops `make pnr` at the hold miss). The flow also counts
+101 nets over the library's fanout limit (no slew or capacitance violation),
+which the sign-off criteria do not include. KLayout DRC and LVS were not run.
 
 ## Known issues
 
@@ -269,7 +268,8 @@ One list, a line and a reason each.
 - **Place and route of the engine not run**: `make pnr` and the gate-level
   checks exist and pass on sram_edac, but a layout of the engine at this
   cell count cannot finish inside a working session (sram_edac's 10,000
-  cells took an hour and a half on four cores); 75 MHz after layout is not
+  cells took half an hour on eight cores of an idle machine, an hour and a
+  half on four of a loaded one); 75 MHz after layout is not
   shown for the engine and its gate-level checks have not run on a netlist.
   Its SDC now carries minimum port delays too, so hold at its ports is
   checked by the layout's sign-off when it runs, not before.
@@ -293,6 +293,15 @@ One list, a line and a reason each.
   (2 x read time + 2) holds only where 2 HOLD + WRWIDTH + TA_RW <= 5 +
   RDWAIT (specification); at the reset timing a partial write takes 68
   cycles against 52. Measured, not gated, by `make test`.
+- **sram_edac hold at the fast corner** (`make pnr BLOCK=sram_edac`): the
+  bus outputs' -0.35 ns minimum delay is
+  missed by 3 ps on two outputs, best of three layouts. (1) This RTL less
+  the reset synchronizer's keep attributes: every check met, fast hold
+  +0.013 ns. (2) This RTL: -0.007 ns on 19 bus outputs. (3) This RTL with
+  `HOLD_SLACK_MARGIN = 0.1` (committed): -0.003 ns on `reg_dat_o[1]` and
+  `reg_ack_o`. The flow repairs hold at clock tree synthesis; the routed
+  parasitics then take the last picoseconds. Next: a post-route hold repair
+  or a larger margin.
 - **sram_edac proofs not complete**: `make formal` proves the pin
   protocol, the reset order of the pins, the take order and the scrub yield
   of the pin sequencer and the in-order responses of the memory port, with
