@@ -266,7 +266,7 @@ One list, a line and a reason each.
   cells (136,493 before the repair) and was not kept. Sharing the head
   correctors between the consumers of the command fields is the next step.
 - **Place and route of the engine not run**: `make pnr` and the gate-level
-  checks exist and pass on sram_edac, but a layout of the engine at this
+  checks exist and run on sram_edac (above), but a layout of the engine at this
   cell count cannot finish inside a working session (sram_edac's 10,000
   cells took half an hour on eight cores of an idle machine, an hour and a
   half on four of a loaded one); 75 MHz after layout is not
