@@ -261,8 +261,10 @@ with the strobe (their output enables are on the asynchronous reset too), so
 the cut write has no data hold. The SRAM sees a short write to the addressed
 word and to no other: that one word may be undefined, since the cut strobe
 and data may miss the SRAM's write pulse width, data setup and data hold. A
-read cut by reset ends the same way with ``oe_n``. Software that resets the
-controller treats posted writes as lost.
+read cut by reset ends the same way with ``oe_n``; the next write still waits
+TA_RW. With more than one bank the next access also waits TA_BANK, since the
+cut read may have been on any bank. Software that resets the controller
+treats posted writes as lost.
 
 6. Pin timing
 =============
@@ -453,8 +455,9 @@ Tests (``tests/sram_edac/``) run the block against an asynchronous SRAM model
 overlap, no two chip selects low, the address stable while a strobe is low,
 data stable for the configured setup before and hold after the rising edge
 of ``we_n``, the controller never driving while the SRAM drives (``oe_n`` low
-or within TA_RW cycles after it rises); it has a backdoor that flips stored
-bits. A Python model written from this page predicts every read, ACK/ERR,
+or within HOLD + TA_RW cycles after it rises), TA_BANK cycles between banks;
+the turnaround checks run across reset, a read cut by reset owing no hold.
+It has a backdoor that flips stored bits. A Python model written from this page predicts every read, ACK/ERR,
 counter, log register and interrupt. Bound checkers in ``rtl/sva/`` watch
 both Wishbone ports and the pins.
 
@@ -557,7 +560,11 @@ write)`` idle cycles, less the idle cycles already spent since the last
 operation (counted up to 7). Chip selects are all high in every gap cycle
 and when idle; between operations without a gap on the same bank they stay
 low. The merge cycle of a read-modify-write does not count towards its
-TA_RW.
+TA_RW. Reset leaves the sequencer as if a read had just ended on an unknown
+bank, none of its idle cycles spent: the first write after reset waits
+TA_RW and, with more than one bank, the first access waits TA_BANK, both
+counted from the release of reset, so the reset cycles come on top (a read
+cut by reset owes no hold).
 
 Read-modify-write and scrub reads share one shape: read, merge cycle
 (decode from the capture flops, merge and re-encode for RMW, log), then the
@@ -567,6 +574,9 @@ scrub read takes T_RD + 1). A bus read decodes in the cycle after its
 capture. If that decode asks for a write-back and the next operation has
 already begun (HOLD = 0: it is in its first gap or setup cycle, no strobe),
 the operation register keeps it (*parked*) and the write-back runs first.
+A setup abandoned so has had its chip select low: if it was on another bank
+than the write-back's, the write-back waits TA_BANK (of its own TIMING
+snapshot) like any bank change.
 
 TMR registers
 -------------

@@ -76,6 +76,7 @@ module sram_edac_seq
     logic [SlotW-1:0]    slot;
     logic [3:0]          sel;
     logic [BankW-1:0]    last_bank;    // bank of the last strobe
+    logic                bank_known;   // a strobe has run since reset
     logic                last_read;    // the last strobe was a read
     logic [2:0]          quiet;        // idle cycles since the last operation
     logic                wb_pending;   // write-back asked for, not yet begun
@@ -85,6 +86,10 @@ module sram_edac_seq
     logic [SlotW-1:0]    dec_slot;
   } seq_state_t;
 
+  // A reset may cut a read on any bank: the state left behind is that of a
+  // read just ended on an unknown bank, so the first access after reset waits
+  // its TA_BANK and the first write its TA_RW, counted from the release (the
+  // cut read has no hold; the reset cycles come on top).
   localparam seq_state_t SeqReset = '{
       phase: PH_IDLE,
       count: 4'd0,
@@ -97,8 +102,9 @@ module sram_edac_seq
       slot: '0,
       sel: 4'd0,
       last_bank: '0,
-      last_read: 1'b0,
-      quiet: QuietMax,
+      bank_known: 1'b0,
+      last_read: 1'b1,
+      quiet: 3'd0,
       wb_pending: 1'b0,
       scrub_yield: 1'b0,
       dec_valid: 1'b0,
@@ -208,6 +214,7 @@ module sram_edac_seq
   logic                     dec_wb_now;
   logic                     wb_req;
   logic                     preempt;
+  logic                     setup_abandoned;
   logic                     decide;
   logic                     enter_strobe;
   logic      [         3:0] elapsed;
@@ -247,6 +254,7 @@ module sram_edac_seq
   assign dec_wb_now = seq_state_q.dec_valid && dec_corr && regs_seq_ctrl_i.wb_en;
   assign wb_req = dec_wb_now || seq_state_q.wb_pending;
   assign preempt = dec_wb_now && ((seq_state_q.phase == PH_GAP) || (seq_state_q.phase == PH_SETUP));
+  assign setup_abandoned = preempt && (seq_state_q.phase == PH_SETUP);
   assign decide = (seq_state_q.phase == PH_IDLE) || op_finish || preempt;
   assign enter_strobe = (seq_state_q.phase == PH_SETUP) && (seq_state_q.count == '0) && !preempt;
   // Idle cycles (nothing driven, every chip select high) already spent
@@ -288,8 +296,9 @@ module sram_edac_seq
     end
 
     if (enter_strobe) begin
-      seq_state_d.last_bank = cur_bank;
-      seq_state_d.last_read = !cur_write;
+      seq_state_d.last_bank  = cur_bank;
+      seq_state_d.bank_known = 1'b1;
+      seq_state_d.last_read  = !cur_write;
     end
 
     // Bus read result: response, log, raw readback, write-back request.
@@ -446,9 +455,15 @@ module sram_edac_seq
       end
     end
 
-    // Turnaround before the new access: TA_BANK on a bank change, TA_RW from a
-    // read to a write; both count the idle cycles already spent.
-    need_bank = (start_bank != seq_state_q.last_bank) ? seq_state_d.timing.ta_bank : 3'd0;
+    // Turnaround before the new access: TA_BANK on a bank change (from the
+    // last strobe, or from a setup abandoned for a write-back, whose chip
+    // select was low; with more than one bank, also the first access after
+    // reset), TA_RW from a read to a write; both count the idle cycles
+    // already spent.
+    need_bank = (((BANKS > 1) && !seq_state_q.bank_known) ||
+                 (start_bank != seq_state_q.last_bank) ||
+                 (setup_abandoned && (start_bank != cur_bank))) ?
+        seq_state_d.timing.ta_bank : 3'd0;
     need_rw = (seq_state_q.last_read && start_write) ? seq_state_d.timing.ta_rw : 3'd0;
     need = {1'b0, (need_bank > need_rw) ? need_bank : need_rw};
     gap = (need > elapsed) ? (need - elapsed) : 4'd0;
