@@ -206,8 +206,12 @@ every strobe, address and chip select stable during a strobe, SETUP cycles
 before it and HOLD after it, write data driven and stable SETUP + WRWIDTH
 cycles before the rising edge of ``we_n`` and HOLD after, ``we_n`` low for
 WRWIDTH, no drive while ``oe_n`` is low or within HOLD + TA_RW cycles after it
-rises, data driven only from a write's setup to the end of its hold (exactly
-SETUP drive cycles before each strobe), TA_BANK idle cycles between banks. An
+rises (the HOLD in force as the read ended), data driven only from a write's
+setup to the end of its hold (exactly SETUP drive cycles before each strobe),
+TA_BANK idle cycles between banks. The turnaround and bank checks run across
+reset: a read strobe that ends while the checks are off (the bench turns them
+off with every reset), or rises again before the next clock edge, was cut by
+reset; it owes no HOLD and its cut cycle counts as a strobe cycle. An
 event-driven check (violation kind 15) judges the instant a strobe rises: no
 address, chip-select or driven data or check-bit change in that instant, in
 operation and at reset, except at HOLD = 0 at a clock edge in operation (the
@@ -275,6 +279,15 @@ reset in operation         reset with posted writes and reads in flight, at rand
                            afterwards, no address, chip-select or data change as the
                            strobe rises, each word old or new (one may be cut), reset
                            values, operation after
+read cut by reset          TIMING at its reset value; a read cut by a one- and a
+                           two-cycle reset in its first, a middle and its last strobe
+                           cycle, then a request taken in the first cycle out of reset:
+                           a posted write drives its data at least TA_RW idle cycles
+                           after the cut read's last ``oe_n``-low cycle, nothing driven
+                           between, the right word stored; with BANKS > 1, a read cut
+                           on bank 1 then a read of bank 0, at least TA_BANK cycles
+                           with every chip select high; measured on the pins (9 and 10
+                           idle cycles), the SRAM model's checks clean
 random initial state       reads of never-written words (power-up contents) under both
                            UNCORR_ERR settings
 write-back hazards         a correctable read followed at once by a write, partial write
@@ -299,8 +312,8 @@ scrub at an idle boundary  corner: single reads at every offset around a scrub r
 
 Every response is scoreboarded in bus order; posted writes and decode refusals
 must answer in the cycle after acceptance or after the earlier response,
-register accesses in the cycle after acceptance. The table holds 20 tests: the
-18 of ``edac_tb`` run at (ADDR_W, BANKS, WBUF_DEPTH) = (19, 2, 2), (10, 4, 4)
+register accesses in the cycle after acceptance. The table holds 21 tests: the
+19 of ``edac_tb`` run at (ADDR_W, BANKS, WBUF_DEPTH) = (19, 2, 2), (10, 4, 4)
 and (10, 1, 1) (groups ``defaults``, ``wide``, ``narrow``), the corner bench's
 2 at (10, 2, 4) (group ``depth4``), each set from its own random initial
 state. ``test_sram_edac_model.py`` tests the model: the column rule,
@@ -559,9 +572,9 @@ The table lists 64 properties, counted from the wrappers: the ``p_*``
 assertion labels (those ``run_formal.py`` reads, one printed line each) in
 ``tests/formal/*/*_formal.sv`` outside the two sram_edac folders number 94,
 less 30 ``p_inv_*`` strengthening labels (20 in the FIFO order proof, 5 in the
-write queue proof, 5 in the write-queue premise proof). With sram_edac's 41
-lines (its 30 properties below, the memory port's 11 printed by each of its
-two proofs), ``make formal`` prints 135 property lines.
+write queue proof, 5 in the write-queue premise proof). With sram_edac's 42
+lines (its 31 properties below, the memory port's 11 printed by each of its
+two proofs), ``make formal`` prints 136 property lines.
 
 Result of the last complete ``make formal`` (a clean-clone ``.ci/run`` of this
 revision's proofs, 8 cores): all 135 property lines PASS in 202 s; the
@@ -744,7 +757,7 @@ sram_edac
 hold the companion block's proofs: the pin protocol and the operation
 boundaries of the pin sequencer, and the request queue of the memory port.
 Same runner, same rules, every proof starts in reset. Result of the last
-run (the complete ``make formal`` above): all 30 properties PASS, 4 proofs;
+run (the complete ``make formal`` above): all 31 properties PASS, 4 proofs;
 the two memory port proofs are the longest (60 to 110 s each in an earlier
 run beside other builds).
 
@@ -758,6 +771,7 @@ sram_edac_seq       p_no_drive_with_oe             a_no_drive_with_oe           
 sram_edac_seq       p_drive_enables_together       a_drive_enables_together            defaults, abc pdr       PASS
 sram_edac_seq       p_drive_only_in_write          a_drive_only_in_write               defaults, abc pdr       PASS
 sram_edac_seq       p_drive_after_read_turnaround  a_drive_after_read_turnaround       defaults, abc pdr       PASS
+sram_edac_seq       p_bank_turnaround              a_bank_turnaround                   defaults, abc pdr       PASS
 sram_edac_seq       p_address_still_under_strobe   a_address_still_under_strobe        defaults, abc pdr       PASS
 sram_edac_seq       p_write_data_under_strobe      a_write_data_stable                 defaults, abc pdr       PASS
 sram_edac_seq       p_write_data_held              a_write_data_held_to_hold           defaults, abc pdr       PASS
@@ -798,9 +812,19 @@ Notes:
   address property holds through reset, and data hold is not claimed for a
   write cut by reset (specification, reset in operation).
 * Turnaround: the first write after a read drives no sooner than the read's
-  HOLD plus the write's TA_RW after ``oe_n`` rises (the SRAM model's check),
-  with TIMING free to change between operations. A reset in between clears
-  the sequencer's turnaround state; the proof does not count across it.
+  HOLD plus the write's TA_RW after ``oe_n`` rises, with TIMING free to
+  change between operations; a chip select low on another bank than the
+  last one low follows at least the running operation's TA_BANK cycles with
+  every chip select high. Both hold across reset: the first cycle of a
+  reset counts as the last strobe cycle of a read with no hold on an
+  unknown bank, since at cycle granularity a reset may cut a read in any
+  strobe cycle, its first included (the async reset raises ``oe_n`` before
+  the next edge). The checker's twins track the same way, their trackers
+  started by the reset-seen guard rather than cleared by reset. The proofs
+  show the specification's minimum, reset cycles counted as idle; that the
+  sequencer counts its turnarounds from the release of reset, so the reset
+  cycles come on top, is measured by ``test_reset_cut_read_turnaround``,
+  not proved.
 * Boundaries: a waiting queue head is passed over at 5 boundaries at most
   (the write-back of the read before it, the request that write-back
   parked, a scrub read, that request's write-back parking the scrub read,

@@ -1,9 +1,10 @@
 // Bound checker of sram_edac_seq, on the pins: oe_n and we_n never low
 // together, at most one chip select low, address and chip select set up
 // before a strobe and stable while it is low, drive enables never with oe_n
-// low and only under a chip select, write data stable under we_n, every
-// output known after reset; and the sequencer's own invariants, with the
-// twins of its formal proofs.
+// low and only under a chip select, write data stable under we_n, the read
+// and bank turnarounds (a reset counting as a cut read on an unknown bank),
+// every output known after reset; and the sequencer's own invariants, with
+// the twins of its formal proofs.
 module sram_edac_seq_checker
   import sram_edac_pkg::*;
 #(
@@ -24,6 +25,7 @@ module sram_edac_seq_checker
     input seq_phase_e              phase,
     input logic       [       2:0] hold,
     input logic       [       2:0] ta_rw,
+    input logic       [       2:0] ta_bank,
     input logic                    cur_write,
     input logic                    mem_seq_head_valid_i,
     input req_kind_e               mem_seq_head_kind_i,
@@ -163,30 +165,77 @@ module sram_edac_seq_checker
   // Boundaries a waiting queue head can be passed over at (formal proof).
   localparam int unsigned WaitBound = 6;
 
-  // Cycles since oe_n was last low (saturating), that read's HOLD, and
-  // whether neither a write strobe nor a reset has followed it.
+  // A reset's first cycle may have cut a read in any strobe cycle (its
+  // first one leaves oe_n high at every clock edge), so it counts as the
+  // last cycle of a read strobe with no hold, and as the end of an access on
+  // an unknown bank. The turnaround trackers survive reset: the reset-seen
+  // guard starts them as after such a cut, and the pin reset level, asserted
+  // with rst_ni, marks the later cuts.
+  logic pin_rst_q;
+  logic rst_cut;
+
+  assign rst_cut = !pin_rst_ni && pin_rst_q;
+
+  // Cycles since oe_n was last low or a reset cut (saturating), the HOLD
+  // owed by that read, and whether no write strobe has followed it.
   logic [GapW-1:0] since_read_q;
   logic [     2:0] read_hold_q;
   logic            after_read_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_read_q <= '1;
-      read_hold_q  <= '0;
-      after_read_q <= 1'b0;
-    end else if (!sram_oe_n_o) begin
+  always_ff @(posedge clk_i) begin
+    if (!armed) begin
+      pin_rst_q    <= 1'b0;
       since_read_q <= GapW'(1);
-      read_hold_q  <= hold;
+      read_hold_q  <= '0;
       after_read_q <= 1'b1;
     end else begin
-      if (since_read_q != '1) begin
-        since_read_q <= since_read_q + GapW'(1);
-      end
-      if (!sram_we_n_o) begin
-        after_read_q <= 1'b0;
+      pin_rst_q <= pin_rst_ni;
+      if (!sram_oe_n_o || rst_cut) begin
+        since_read_q <= GapW'(1);
+        read_hold_q  <= rst_cut ? 3'd0 : hold;
+        after_read_q <= 1'b1;
+      end else begin
+        if (since_read_q != '1) begin
+          since_read_q <= since_read_q + GapW'(1);
+        end
+        if (!sram_we_n_o) begin
+          after_read_q <= 1'b0;
+        end
       end
     end
   end
+
+  // The chip select last low (none after a reset cut) and the cycles since
+  // with every chip select high (saturating; the reset cycles count, their
+  // chip selects are high from the first clock edge in reset).
+  logic [BANKS-1:0] ce_low;
+  logic [BANKS-1:0] ce_last_q;
+  logic [      2:0] ce_quiet_q;
+  logic             bank_switch;
+
+  assign ce_low = ~sram_ce_n_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!armed) begin
+      ce_last_q  <= '0;
+      ce_quiet_q <= '0;
+    end else begin
+      if (rst_cut) begin
+        ce_last_q <= '0;
+      end else if (ce_low != '0) begin
+        ce_last_q <= ce_low;
+      end
+      if (ce_low != '0) begin
+        ce_quiet_q <= '0;
+      end else if (ce_quiet_q != '1) begin
+        ce_quiet_q <= ce_quiet_q + 3'd1;
+      end
+    end
+  end
+
+  // A chip select goes low that is not the last one low (any, after a reset
+  // cut); with one bank there is no bank turnaround.
+  assign bank_switch = (BANKS > 1) && ((ce_low & ~ce_last_q) != '0);
 
   // The last operation taken was a scrub read, with no queue pop and no idle
   // cycle since; boundaries the present queue head has waited through.
@@ -256,11 +305,19 @@ module sram_edac_seq_checker
       sram_dq_oe_o |-> cur_write && ((phase == PH_SETUP) || (phase == PH_STROBE) ||
       (phase == PH_HOLD)));
 
-  // Twin of p_drive_after_read_turnaround: the first write after a read
-  // drives only after the read's HOLD and the write's TA_RW.
+  // Twin of p_drive_after_read_turnaround: the first write after a read,
+  // or after a reset, drives only after the read's HOLD (none for a read
+  // cut by reset) and the write's TA_RW.
   a_drive_after_read_turnaround :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (sram_dq_oe_o && after_read_q) |-> (since_read_q > (GapW'(read_hold_q) + GapW'(ta_rw))));
+
+  // Twin of p_bank_turnaround: a chip select on another bank than the last
+  // one low, or with more than one bank the first after a reset, follows at
+  // least the running operation's TA_BANK cycles with every chip select high.
+  a_bank_turnaround :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      bank_switch |-> (ce_quiet_q >= ta_bank));
 
   // Twin of p_address_still_under_strobe: address and chip selects move only
   // with both strobes high, and not at the rising edge of a strobe unless
@@ -349,6 +406,7 @@ bind sram_edac_seq sram_edac_seq_checker #(
     .phase               (seq_state_q.phase),
     .hold                (seq_state_q.timing.hold),
     .ta_rw               (seq_state_q.timing.ta_rw),
+    .ta_bank             (seq_state_q.timing.ta_bank),
     .cur_write           (cur_write),
     .mem_seq_head_valid_i(mem_seq_head_valid_i),
     .mem_seq_head_kind_i (mem_seq_head_kind_i),

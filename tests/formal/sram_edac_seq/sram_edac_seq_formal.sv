@@ -1,9 +1,11 @@
 // Formal wrapper of sram_edac_seq, on the pins: the strobes never overlap,
 // one chip select, address and chip selects still under a strobe, the drive
-// enables only in a write's setup to hold and after the read turnaround,
-// write data stable under we_n, the pins inactive in reset. Every input is
-// free but the configuration's supported values and mapped addresses; both
-// resets come from one source through their synchronizers, as in the top.
+// enables only in a write's setup to hold and after the read turnaround (a
+// reset counting as a read cut), TA_BANK before a bank change and before
+// the first access after reset, write data stable under we_n, the pins
+// inactive in reset. Every input is free but the configuration's supported
+// values and mapped addresses; both resets come from one source through
+// their synchronizers, as in the top.
 module sram_edac_seq_formal
   import sram_edac_pkg::*;
 #(
@@ -124,7 +126,7 @@ module sram_edac_seq_formal
   logic [ DataW-1:0] dq_q;
   logic [CheckW-1:0] cb_q;
   logic              hold_zero_q;
-  logic              pin_rst_q;
+  logic              pin_rst_q = 1'b1;
 
   assign strobe = !sram_oe_n || !sram_we_n;
   assign ce_low = ~sram_ce_n;
@@ -141,27 +143,64 @@ module sram_edac_seq_formal
     pin_rst_q   <= pin_rst_sync_n;
   end
 
-  // Read turnaround: cycles since oe_n was last low (saturating), the HOLD
-  // of that read, and whether neither a write strobe nor a reset (which
-  // clears the sequencer's turnaround state) has followed it yet.
+  // A reset's first cycle: it may have cut a read in any strobe cycle, even
+  // one it leaves invisible here (the asynchronous reset acts within the
+  // step), so it counts as the last cycle of a read strobe with no hold, and
+  // as the end of an access on an unknown bank. The reset the proof starts
+  // in is one too.
+  logic rst_cut;
+  assign rst_cut = !pin_rst_sync_n && pin_rst_q;
+
+  // Read turnaround: cycles since oe_n was last low or a reset cut
+  // (saturating), the HOLD owed by that read, and whether no write strobe
+  // has followed it yet.
   logic [GapW-1:0] since_read_q = '1;
   logic [     2:0] read_hold_q = '0;
   logic            after_read_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    if (!sram_oe_n) begin
+    if (!sram_oe_n || rst_cut) begin
       since_read_q <= GapW'(1);
-      read_hold_q  <= dut.seq_state_q.timing.hold;
+      read_hold_q  <= rst_cut ? 3'd0 : dut.seq_state_q.timing.hold;
       after_read_q <= 1'b1;
     end else begin
       if (since_read_q != '1) begin
         since_read_q <= since_read_q + GapW'(1);
       end
-      if (!sram_we_n || !pin_rst_sync_n) begin
+      if (!sram_we_n) begin
         after_read_q <= 1'b0;
       end
     end
   end
+
+  // Bank turnaround: the chip select last low (none after a reset cut), the
+  // cycles since with every chip select high (saturating; reset cycles
+  // count, their chip selects are high from the first clock edge in reset),
+  // and the TA_BANK snapshot of the operation the pins show, taken from the
+  // next state the pin flops load (in a reset's first cycle the sequencer is
+  // already in reset, its chip selects not yet).
+  logic [BANKS-1:0] ce_last_q = '0;
+  logic [      2:0] ce_quiet_q = '0;
+  logic [      2:0] pins_ta_bank_q = '0;
+  logic             bank_switch;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_cut) begin
+      ce_last_q <= '0;
+    end else if (ce_low != '0) begin
+      ce_last_q <= ce_low;
+    end
+    if (ce_low != '0) begin
+      ce_quiet_q <= '0;
+    end else if (ce_quiet_q != '1) begin
+      ce_quiet_q <= ce_quiet_q + 3'd1;
+    end
+    pins_ta_bank_q <= dut.seq_state_d.timing.ta_bank;
+  end
+
+  // A chip select goes low that is not the last one low (any, after a reset
+  // cut); with one bank there is no bank turnaround.
+  assign bank_switch = (BANKS > 1) && ((ce_low & ~ce_last_q) != '0);
 
   // A write's setup to the end of its hold, as the sequencer runs it.
   logic in_write_window;
@@ -205,6 +244,7 @@ module sram_edac_seq_formal
       p_drive_after_read_turnaround :
       assert (!sram_dq_oe || !after_read_q || (since_read_q > GapW'(read_hold_q) +
                               GapW'(dut.seq_state_q.timing.ta_rw)));
+      p_bank_turnaround : assert (!bank_switch || (ce_quiet_q >= pins_ta_bank_q));
       p_address_still_under_strobe :
       assert (!addr_moved || (!strobe && (!strobe_q || hold_zero_q)));
       p_write_data_under_strobe : assert (sram_we_n || (sram_dq_oe && dq_oe_q && !data_moved));
