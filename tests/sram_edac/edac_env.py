@@ -229,6 +229,17 @@ class EdacEnv:
     async def reset(self, cycles=3):
         """Assert rst_ni mid-cycle, release it mid-cycle, let the synchronizer
         release the block; the SRAM checks are off meanwhile."""
+        await self.pulse_reset(cycles)
+        for _ in range(3):
+            await RisingEdge(self.dut.clk_i)
+        self.resync_after_reset()
+        await RisingEdge(self.dut.clk_i)
+        self.dut.chk_en_i.value = 1
+
+    async def pulse_reset(self, cycles):
+        """rst_ni low from a third of a cycle from now until a third of a
+        cycle after the `cycles`-th clock edge; the SRAM checks go off, the
+        masters drop their requests, the pins are checked in reset."""
         await Timer(CLOCK_PS // 3, unit="ps")
         self.in_reset = True
         self.dut.chk_en_i.value = 0
@@ -250,14 +261,13 @@ class EdacEnv:
             self.check_reset_pins()
         await Timer(CLOCK_PS // 3, unit="ps")
         self.dut.rst_ni.value = 1
-        for _ in range(3):
-            await RisingEdge(self.dut.clk_i)
+
+    def resync_after_reset(self):
+        """The model and the limits at their reset state; the masters run."""
         self.model.reset()
         self.timing = dict(sem.RESET_TIMING)
         self.set_limits(self.timing)
         self.in_reset = False
-        await RisingEdge(self.dut.clk_i)
-        self.dut.chk_en_i.value = 1
 
     def trace_pins(self):
         u = self.dut.u_dut

@@ -1,14 +1,17 @@
 """cocotb tests of sram_edac against sram_edac_model and the asynchronous SRAM
 model: register map, random traffic, upsets under each policy, scrubbing
 under load, protection, diagnostics, bank switching, timing sweep with the
-performance figures, reset in operation and random initial state."""
+performance figures, reset in operation, the turnarounds after a read cut by
+reset, and random initial state."""
 import random
+from bisect import bisect_left, bisect_right
 
 import cocotb
-from cocotb.triggers import NextTimeStep, ReadOnly, RisingEdge, Timer
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import NextTimeStep, ReadOnly, RisingEdge, Timer, ValueChange
 
 import sram_edac_model as sem
-from edac_env import CLOCK_PS, EdacEnv, record_target
+from edac_env import CLOCK_PS, EdacEnv, WbOp, record_target
 
 # Timing sweep (SETUP, RDWAIT, WRWIDTH, HOLD, TA_RW, TA_BANK): the minimum, and
 # settings inside 2 HOLD + WRWIDTH + TA_RW <= 5 + RDWAIT, where the
@@ -1013,6 +1016,197 @@ async def test_reset_in_operation(dut):
             await env.checkpoint()
 
     await env.guarded(body(), 60_000)
+
+
+class PinLog:
+    """Sim times (ps) of the clock's rising edges and of every change of the
+    strobe, output-enable and chip-select pins, from edge triggers."""
+
+    PINS = ("sram_oe_n_o", "sram_dq_oe_o", "sram_cb_oe_o", "sram_ce_n_o")
+
+    def __init__(self, dut):
+        self.edges = []
+        self.changes = {name: [] for name in self.PINS}
+        cocotb.start_soon(self._clock(dut.clk_i))
+        for name in self.PINS:
+            cocotb.start_soon(self._pin(name, getattr(dut.u_dut, name)))
+
+    async def _clock(self, clk):
+        while True:
+            await RisingEdge(clk)
+            self.edges.append(get_sim_time("ps"))
+
+    async def _pin(self, name, signal):
+        while True:
+            await ValueChange(signal)
+            self.changes[name].append((get_sim_time("ps"), int(signal.value)))
+
+    def value_at(self, name, time):
+        """The pin's value as last changed at or before `time`."""
+        older = [value for when, value in self.changes[name] if when <= time]
+        return older[-1] if older else None
+
+    def next_change(self, name, after, value=None):
+        """First change of the pin later than `after` (to `value`, if given)."""
+        for when, got in self.changes[name]:
+            if when > after and (value is None or got == value):
+                return when, got
+        raise AssertionError(f"no change of {name} after {after} ps")
+
+    def last_cycle_before(self, time):
+        """The cycle (index of its opening edge) in which the level left at
+        `time` was last shown: a change at an edge ends the cycle before it,
+        one between edges (a reset) the cycle it falls in."""
+        return bisect_left(self.edges, time) - 1
+
+    def cycle_of(self, time):
+        """The cycle in which a change at `time` first shows."""
+        return bisect_right(self.edges, time) - 1
+
+
+async def cut_read(env, adr, offset, reset_cycles):
+    """A read of `adr`; in its strobe cycle `offset` (0: the first) rst_ni
+    falls between two clock edges and rises after `reset_cycles` more.
+    Returns the time it fell."""
+    env.submit("mem", False, adr)
+    await wait_strobe(env, "sram_oe_n_o")
+    for cycle in range(1, offset + 1):
+        await RisingEdge(env.dut.clk_i)
+        await ReadOnly()
+        assert not int(env.dut.u_dut.sram_oe_n_o.value), f"oe_n high in strobe cycle {cycle}"
+    fell = get_sim_time("ps") + CLOCK_PS // 3
+    await env.pulse_reset(reset_cycles)
+    return fell
+
+
+async def request_after_reset(env, we, adr, dat=0):
+    """Present a request in the first cycle the block is out of reset (its
+    synchronized reset released, STALL low), so that it is taken in that
+    cycle, with the SRAM checks back on; the memory master then owns it as
+    accepted, against the model after its reset."""
+    dut = env.dut
+    for _ in range(8):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.u_dut.rst_sync_n.value):
+            break
+    else:
+        raise AssertionError("the block still in reset 8 cycles after rst_ni rose")
+    assert not int(dut.mem_stall_o.value), "STALL high as the block leaves reset"
+    await NextTimeStep()
+    op = WbOp("mem", we, adr, dat, 0xF)
+    for name, value in (("we_i", int(we)), ("adr_i", adr), ("dat_i", op.dat), ("sel_i", 0xF),
+                        ("cyc_i", 1), ("stb_i", 1)):
+        getattr(dut, f"mem_{name}").value = value
+    dut.chk_en_i.value = 1
+    env.resync_after_reset()
+    op.accept_cycle = env.cycle
+    env.predict(op)
+    env.mem.outstanding.append(op)
+    env.mem.history.append(op)
+    return op
+
+
+@cocotb.test()
+async def test_reset_cut_read_turnaround(dut):
+    """A read cut by reset in its first, a middle and its last strobe cycle,
+    by a one-cycle and a two-cycle reset, then a request taken in the first
+    cycle the block is out of reset, TIMING at its reset value (specification,
+    Operations, Reset in operation; Pin timing, Turnarounds). A posted write to
+    the same bank: at least TA_RW idle cycles (nothing driven, oe_n high)
+    between the cut read's last oe_n-low cycle (the one reset raised it in)
+    and the write's data drive, since the cut read has no hold; the written
+    word is the model's codeword, the read's word is untouched. With BANKS > 1,
+    a read of bank 0 after the read cut on bank 1: at least TA_BANK cycles
+    with every chip select high. Measured on the pins; the SRAM model checks
+    the same across reset."""
+    env = await new_env(dut)
+    rng = rng_for(121)
+    pins = PinLog(dut)
+    ta_rw, ta_bank = sem.RESET_TIMING["ta_rw"], sem.RESET_TIMING["ta_bank"]
+    rdwait = sem.RESET_TIMING["rdwait"]
+    read_word, write_word, bank0_word = env.word(0, 64), env.word(0, 65), env.word(0, 66)
+    bank1_word = env.word(1, 64) if env.banks > 1 else None
+    all_high = (1 << env.banks) - 1
+    rw_idle = {}
+    bank_idle = {}
+    failed = []
+
+    async def write_case(offset, reset_cycles):
+        data = rng.getrandbits(32)
+        fell = await cut_read(env, read_word, offset, reset_cycles)
+        await request_after_reset(env, True, write_word, data)
+        await env.quiesce()
+        rose, _ = pins.next_change("sram_oe_n_o", fell - 1)
+        assert rose == fell and pins.value_at("sram_oe_n_o", rose) == 1, \
+            f"oe_n did not rise on the reset at {fell} ps"
+        drives = [pins.next_change(name, rose, 1)[0] for name in ("sram_dq_oe_o", "sram_cb_oe_o")]
+        drive = min(drives)
+        for name in ("sram_dq_oe_o", "sram_cb_oe_o"):
+            assert pins.value_at(name, rose) == 0, f"{name} high as the reset cut the read"
+        falls = [when for when, value in pins.changes["sram_oe_n_o"] if rose < when <= drive]
+        assert not falls, f"oe_n fell at {falls} ps, before the write's data drive"
+        idle = pins.cycle_of(drive) - pins.last_cycle_before(rose) - 1
+        rw_idle[(reset_cycles, offset)] = idle
+        if idle < ta_rw:
+            failed.append(f"{reset_cycles}-cycle reset in strobe cycle {offset}: the write drove "
+                          f"its data after {idle} idle cycles, TA_RW = {ta_rw}")
+        want = sem.encode(data)
+        if env.model.mem[write_word] != want:
+            failed.append(f"model holds 0x{env.model.mem[write_word]:010x} for the write")
+        got = env.backdoor_read(write_word)
+        if got != want:
+            failed.append(f"written word 0x{got:010x}, expected 0x{want:010x}")
+        env.check_memory([read_word, write_word])
+
+    async def bank_case(offset, reset_cycles):
+        fell = await cut_read(env, bank1_word, offset, reset_cycles)
+        op = await request_after_reset(env, False, bank0_word)
+        await env.complete(op)
+        await env.quiesce()
+        assert op.kind == "ack", f"read of bank 0 after reset: {op.kind}"
+        high, _ = pins.next_change("sram_ce_n_o", fell - 1, all_high)
+        assert pins.value_at("sram_ce_n_o", fell) == all_high & ~2, \
+            "bank 1's chip select alone not low as the reset cut the read"
+        low, ce_n = pins.next_change("sram_ce_n_o", high)
+        assert ce_n == all_high & ~1, f"chip selects 0x{ce_n:x} after the cut, expected bank 0"
+        idle = pins.cycle_of(low) - pins.last_cycle_before(high) - 1
+        bank_idle[(reset_cycles, offset)] = idle
+        if idle < ta_bank:
+            failed.append(f"{reset_cycles}-cycle reset in strobe cycle {offset}: bank 0 selected "
+                          f"after {idle} cycles with every chip select high, TA_BANK = {ta_bank}")
+        env.check_memory([bank1_word, bank0_word])
+
+    async def body():
+        await env.fill([read_word, write_word, bank0_word] + ([bank1_word] if bank1_word else []),
+                       rng)
+        violations = int(dut.chk_violations_o.value)
+        for reset_cycles in (1, 2):
+            for offset in (0, rdwait // 2, rdwait):
+                await write_case(offset, reset_cycles)
+                if env.banks > 1:
+                    await bank_case(offset, reset_cycles)
+        await env.check_registers()
+        violations = int(dut.chk_violations_o.value) - violations
+        if violations:
+            failed.append(f"SRAM model: {violations} protocol violations, kinds "
+                          f"0x{int(dut.chk_violation_kinds_o.value):04x}")
+
+    def figures(idle):
+        return ", ".join(f"{cycles}-cycle reset, strobe cycle {offset}: {count}"
+                         for (cycles, offset), count in sorted(idle.items()))
+
+    await env.guarded(body(), 20_000)
+    params = env.params_text()
+    dut._log.info(f"reset cut read {params}: idle cycles before the write's data drive, min "
+                  f"{min(rw_idle.values())} (TA_RW {ta_rw}): {figures(rw_idle)}")
+    if env.banks > 1:
+        dut._log.info(f"reset cut read {params}: cycles with every chip select high before bank "
+                      f"0, min {min(bank_idle.values())} (TA_BANK {ta_bank}): "
+                      f"{figures(bank_idle)}")
+    else:
+        dut._log.info(f"reset cut read {params}: the bank turnaround does not apply at BANKS = 1")
+    assert not failed, "; ".join(failed)
 
 
 TMR_REGISTERS = ["u_regs.u_cfg_tmr", "u_mem_port.u_queue_tmr", "u_seq.u_state_tmr",

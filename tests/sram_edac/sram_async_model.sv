@@ -83,6 +83,8 @@ module sram_async_model #(
   logic [       4:0] we_cnt_q;
   logic [       4:0] oe_run_q;
   logic [       5:0] since_oe_q;
+  logic [       2:0] oe_hold_q;
+  logic [      31:0] oe_falls_q;
   logic [       4:0] idle_cnt_q;
   logic [ BankW-1:0] last_bank_q;
   logic              last_bank_valid_q;
@@ -95,6 +97,7 @@ module sram_async_model #(
   logic [      15:0] kinds_q;
   logic [      31:0] writes_q;
   logic [      31:0] reads_q;
+  logic              chk_seen_q;
 
   function automatic logic [BankW-1:0] bank_of(input logic [BANKS-1:0] ce_n);
     logic [BankW-1:0] bank;
@@ -216,6 +219,19 @@ module sram_async_model #(
   assign violations_o = violations_q + (races - races_base_q);
   assign violation_kinds_o = kinds_q | (16'(races != races_base_q) << VStrobeRace);
 
+  // The checks have been on since power-up: from then on the turnaround and
+  // bank trackers are never re-initialised.
+  initial chk_seen_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (chk_en_i) chk_seen_q <= 1'b1;
+  end
+
+  // Falls of oe_n as they happen: a read strobe cut by reset in its first
+  // cycle rises again before the next clock edge samples it.
+  int unsigned oe_falls;
+  initial oe_falls = 0;
+  always @(negedge pin_oe_n_i) oe_falls <= oe_falls + 1;
+
   logic [15:0] found;
   logic        ce_any;
   logic        strobe;
@@ -224,12 +240,16 @@ module sram_async_model #(
   logic        wdrive;
   logic        claim_now;
   logic [ 4:0] unclaimed_next;
+  logic        oe_dip;
   always_comb begin
     ce_any = ~&pin_ce_n_i;
     strobe = !pin_oe_n_i || !pin_we_n_i;
     same_sel = (pin_addr_i == prev_addr_q) && (pin_ce_n_i == prev_ce_n_q);
     wdata = {pin_cb_i, pin_dq_i};
     wdrive = pin_dq_oe_i && pin_cb_oe_i;
+    // oe_n fell in the cycle now ending (at its opening edge) and is high
+    // again at its closing edge: a strobe cut between the edges.
+    oe_dip = (oe_falls != oe_falls_q) && pin_oe_n_i;
     // Cycles of a write's hold: from the rise of we_n, HOLD of them
     claim_now = (pin_we_n_i && !prev_we_n_q) ? (chk_hold_i != 0) : (claim_q != 0);
     if (!same_sel || wdata != prev_wdata_q || !prev_wdrive_q) unclaimed_next = 5'd1;
@@ -252,10 +272,10 @@ module sram_async_model #(
       found[VDataHold] = 1'b1;
     end
     // The controller never drives while the SRAM may: oe_n low, or within
-    // HOLD + TA_RW cycles after it rises.
+    // the read's HOLD (as it ended) + TA_RW cycles after it rises.
     if ((pin_dq_oe_i || pin_cb_oe_i) && !pin_oe_n_i) found[VContention] = 1'b1;
     if ((pin_dq_oe_i || pin_cb_oe_i) && pin_oe_n_i
-        && since_oe_q <= 6'(chk_hold_i) + 6'(chk_ta_rw_i)) begin
+        && since_oe_q <= 6'(oe_hold_q) + 6'(chk_ta_rw_i)) begin
       found[VTurnaround] = 1'b1;
     end
     if (ce_any && last_bank_valid_q && bank_of(
@@ -312,8 +332,20 @@ module sram_async_model #(
     else if (we_cnt_q != 5'h1F) we_cnt_q <= we_cnt_q + 1;
     if (pin_oe_n_i) oe_run_q <= '0;
     else if (oe_run_q != 5'h1F) oe_run_q <= oe_run_q + 1;
-    if (!pin_oe_n_i) since_oe_q <= 6'd1;
-    else if (since_oe_q != 6'h3F) since_oe_q <= since_oe_q + 1;
+    // A read strobe owes the HOLD in force in its last cycle. One that ends
+    // while the checks are off, or within the cycle it began in, was cut by
+    // reset between two edges: the cycle it was cut in was a strobe cycle,
+    // and it owes no HOLD.
+    oe_falls_q <= oe_falls;
+    if (!pin_oe_n_i) begin
+      since_oe_q <= 6'd1;
+      oe_hold_q  <= chk_hold_i;
+    end else if (!prev_oe_n_q || oe_dip) begin
+      since_oe_q <= (chk_en_i && !oe_dip) ? 6'd2 : 6'd1;
+      if (!chk_en_i || oe_dip) oe_hold_q <= '0;
+    end else if (since_oe_q != 6'h3F) begin
+      since_oe_q <= since_oe_q + 1;
+    end
     if (ce_any) begin
       idle_cnt_q <= '0;
       last_bank_q <= bank_of(pin_ce_n_i);
@@ -329,11 +361,17 @@ module sram_async_model #(
     end else if (hold_left_q != 0) begin
       hold_left_q <= hold_left_q - 1;
     end
-    if (!chk_en_i) begin
-      hold_left_q <= '0;
+    // The turnaround and bank trackers run through the checks-off window of
+    // a reset, so the first operations after it are checked against the
+    // strobes before it; they start from idle until the checks are first on.
+    if (!chk_en_i && !chk_seen_q) begin
       since_oe_q <= 6'h3F;
+      oe_hold_q <= '0;
       idle_cnt_q <= 5'h1F;
       last_bank_valid_q <= 1'b0;
+    end
+    if (!chk_en_i) begin
+      hold_left_q <= '0;
       setup_cnt_q <= 5'h1F;
       since_strobe_q <= 5'h1F;
       wdata_cnt_q <= 6'h3F;

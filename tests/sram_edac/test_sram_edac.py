@@ -25,7 +25,8 @@ ALL = ["test_register_map", "test_random_traffic", "test_single_bit_upsets",
        "test_scrub_policies", "test_write_protection", "test_diagnostics", "test_bank_switching",
        "test_timing_sweep", "test_reset_in_operation", "test_random_initial_state",
        "test_tmr_upsets", "test_write_back_hazards", "test_irq_timing",
-       "test_scrub_interval_starvation", "test_short_scrub_intervals"]
+       "test_scrub_interval_starvation", "test_short_scrub_intervals",
+       "test_reset_cut_read_turnaround"]
 
 # group: (tests, parameters, cocotb and random-state seed). At WBUF_DEPTH = 1
 # test_timing_sweep asserts the known back-to-back miss at its exact figure.

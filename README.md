@@ -200,11 +200,13 @@ Tests (`tests/sram_edac/`, part of `make test`): an asynchronous SRAM model
 that checks the pin protocol every cycle, and in every instant that no
 address, chip-select or data pin changes as a strobe rises (at reset as in
 operation), with a bit-flip backdoor; a Python reference model written from
-the specification; 18 cocotb tests (register map, random traffic with
+the specification; 19 cocotb tests (register map, random traffic with
 configuration changes, single-bit upsets, double-bit upsets under each
 policy, counter saturation, scrub under load, scrub policies, write
 protection, diagnostics, bank switching, timing sweep, reset in operation
 with posted writes in flight and resets inside write and read strobes,
+the turnarounds after a read cut by a one- or two-cycle reset (a write, and
+an access on another bank, taken as soon as the block leaves reset),
 random initial state, TMR upsets, write-back hazards, interrupt timing, the
 shortest scrub interval at the reset timing, a sweep of short scrub
 intervals under load) at three parameter sets: the defaults, (ADDR_W, BANKS,
@@ -309,15 +311,9 @@ One list, a line and a reason each.
   with all three the pin proof did not finish in 15 minutes). Not proved:
   the specification's cycle bounds (response bound and scrub start bound W;
   the proofs bound boundaries and outstanding results, the tests measure
-  the cycles), the cycle counts of strobes, SETUP and TA_BANK (checked by
-  the SRAM model in simulation), the register unit and the scrubber (bound
+  the cycles), the cycle counts of strobes and SETUP (checked by the SRAM
+  model in simulation), the register unit and the scrubber (bound
   checkers only), and TMR upsets.
-- **sram_edac turnaround across reset**: a reset between a read and the
-  next write clears the sequencer's turnaround state, so the first write
-  after reset may drive earlier than the read's HOLD + TA_RW after `oe_n`
-  rose (found by the pin proof). Reset itself keeps every pin idle for at
-  least three cycles, so no contention was seen, but the specification does
-  not yet say that reset cycles count as the turnaround.
 - **sram_edac scrub rate at short intervals**: a scrub read that falls due
   while the previous one still waits is merged into it and not made up, so
   at a SCRUB_INTERVAL shorter than a scrub read's wait the range is swept
