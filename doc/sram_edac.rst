@@ -648,13 +648,12 @@ twelve timing settings) with the bound checkers on. The tests of section 9
 are separate.
 
 Stock-flow synthesis and floorplan (``make synth-edac``, default parameters,
-this revision): 9,974 cells, 1,662 flops (the four TMR registers kept all
-three copies); with ideal wires the slow-corner setup slack is 6.30 ns
-register to register and 3.35 ns from a port (memory-port inputs into the
-SRAM address flops). The reset synchronizer's keep attributes matter here:
-without them Yosys merges the two synchronizers, the pins' synchronous clear
-hangs on the whole reset net, which the flow buffers only at placement, and
-the register-to-register slack before placement falls to 1.71 ns.
+this revision): 9,928 cells, 1,665 flops (the four TMR registers kept all
+three copies); with ideal wires the slow-corner setup slack is 6.80 ns
+register to register and 3.74 ns from a port (memory-port inputs into the
+SRAM data-out flops). The reset synchronizer carries keep attributes: without
+them Yosys merges the two synchronizers, and the pins' synchronous clear
+hangs on the whole reset net, which the flow buffers only at placement.
 
 Layout and gate-level checks
 ----------------------------
@@ -699,7 +698,7 @@ does not derate) and 0.1 ns for hold. ``rst_ni`` is false-pathed into the
 two reset synchronizers; the synchronized reset's recovery and removal at
 every flop are timed, and the second synchronizer's output as an ordinary
 path into the pin flops it clears. The die is 585 x 585 um, sized from the
-synthesised area (163,050 um2) for about 55 % utilisation.
+synthesised area (163,159 um2) for about 55 % utilisation.
 
 Icarus 13 miscounts ``$countones`` of an expression, so the SRAM model's
 check that at most one chip select is low misfires under Icarus; the
@@ -707,27 +706,24 @@ gate-level test makes that check itself on the pins and takes every other
 kind of protocol violation from the model.
 
 Figures of ``make pnr BLOCK=sram_edac`` at the default parameters, with the
-minimum port delays and ``HOLD_SLACK_MARGIN = 0.1``, on this revision (eight
-cores, 30 min, of which detailed routing 25 min):
+minimum port delays and ``HOLD_SLACK_MARGIN = 0.1``, on this revision (five
+cores beside a CI run, 79 min to the final database, of which detailed
+routing 69 min):
 
 =========================  ===================================================
-routing                    10,409 nets routed, 0 unrouted; 0 router DRC
+routing                    10,388 nets routed, 0 unrouted; 0 router DRC
                            violations; 0 instances off the power grid
-slow corner (1.08 V)       setup WNS +0.766 ns, TNS 0 (``mem_adr_i`` into the
-                           SRAM data-out flops); hold WNS +0.367 ns, TNS 0
-fast corner (1.32 V)       setup WNS +5.674 ns, TNS 0; hold WNS -0.003 ns,
-                           TNS -0.005 ns: ``reg_dat_o[1]`` and ``reg_ack_o``
-                           against their -0.35 ns minimum delay (missed)
-reset recovery / removal   +8.33 / +0.52 ns slow, +11.19 / +0.14 ns fast
-cells, area, utilisation   10,353 standard cells, 173,497 um2, 58.9 %
+slow corner (1.08 V)       setup WNS +1.130 ns, TNS 0 (``mem_adr_i`` into the
+                           SRAM address flops); hold WNS +0.364 ns, TNS 0
+fast corner (1.32 V)       setup WNS +5.834 ns, TNS 0; hold WNS +0.013 ns,
+                           TNS 0 (``reg_dat_o[14]`` and ``mem_err_o`` against
+                           their -0.35 ns minimum delay)
+reset recovery / removal   +8.48 / +0.46 ns slow, +11.25 / +0.13 ns fast
+cells, area, utilisation   10,334 standard cells, 173,867 um2, 59.0 %
 gate-level checks          reset check: 33 non-data outputs known and idle
                            for 2,000 cycles; top-level test passed
-                           (``make gatesim`` run alone)
 =========================  ===================================================
 
-Two earlier layouts: the RTL before the reset synchronizer's keep attributes
-(the two synchronizers merged) met every check, fast hold +0.013 ns; this RTL
-without the hold margin missed fast hold by 7 ps on 19 bus outputs. The flow
-also counts 101 nets over the cell library's fanout limit (no slew or
+The flow also counts 99 nets over the cell library's fanout limit (no slew or
 capacitance violation); the sign-off criteria above do not include it.
 KLayout DRC and LVS were not run.

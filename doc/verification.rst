@@ -577,8 +577,8 @@ lines (its 31 properties below, the memory port's 11 printed by each of its
 two proofs), ``make formal`` prints 136 property lines.
 
 Result of the last complete ``make formal`` (a clean-clone ``.ci/run`` of this
-revision's proofs, 8 cores): all 135 property lines PASS in 202 s; the
-longest proof is the group checker's hazard proof.
+revision's proofs, 8 cores beside a layout run): all 136 property lines PASS
+in 265 s; the longest proof is the group checker's hazard proof.
 
 =============  ===========================  ==========================================  =========================  ======
 unit           property                     concurrent twin                             parameters, engine         result
@@ -905,18 +905,17 @@ either fails; at most two rows of each table are waived. Every sram_edac
 row runs ``test_sram_edac[defaults]`` but row 1, which runs
 ``test_sram_edac_corners[depth4]``.
 
-Last run of the sram_edac table over all 30 rows (two at a time, 14 minutes):
-28 killed (11 by an assertion, 17 by a model mismatch or a watchdog), 2
-survivors. Row 1 (``scrub_yield`` set instead of cleared when the sequencer
-goes idle) let a bus request that reaches the idle sequencer at the boundary
-where a scrub read is due go first; the scrub read still started within W, so
-no figure caught it. The sequencer's bound checker asserts the specification's
-order (``a_scrub_before_head``: a due scrub read goes before the queue head
-unless the last operation taken was a scrub read), and the corner test
-``test_scrub_due_at_idle_boundary`` makes that meeting; run again against it,
-row 1 is killed by that assertion. The same clean-clone ``.ci/run`` ran all
-30 rows: 29 killed (14 by an assertion, 15 by a model mismatch or a
-watchdog) and 1 survivor, waived:
+Last run of the sram_edac table over all 30 rows, on this RTL (``run.py
+--update``, which wrote the table's result column): 29 killed (14 by an
+assertion, 15 by a model mismatch or a watchdog) and 1 survivor, waived. Row
+1 (``scrub_yield`` set instead of cleared when the sequencer goes idle) lets a
+bus request that reaches the idle sequencer at the boundary where a scrub
+read is due go first; the scrub read still starts within W, so no figure
+catches it. The sequencer's bound checker asserts the specification's order
+(``a_scrub_before_head``: a due scrub read goes before the queue head unless
+the last operation taken was a scrub read), and the corner test
+``test_scrub_due_at_idle_boundary`` makes that meeting, so row 1 is killed by
+that assertion. The waiver:
 
 * row 30 (reset value of the capture register): equivalent. The line runs
   only in reset, and the capture register is read only after a capture has

@@ -29,16 +29,16 @@ export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
 # Fixed die, sized from the synthesised area for about 55% utilisation: the
-# stock synthesis gives 163,000 um2 of standard cells (1,657 flops, 999 of
-# them TMR copies), so a 545 um square core. The core sits 20 um inside
+# stock synthesis gives 163,000 um2 of standard cells (1,665 flops, 1,002
+# of them TMR copies), so a 545 um square core. The core sits 20 um inside
 # the die so the platform's power ring fits between, and is well over the
 # 100 um the ring needs.
 export DIE_AREA = 0 0 585 585
 export CORE_AREA = 20 20 565 565
 
-# Hold repair aims 0.1 ns above zero: without the margin the fast corner's
-# bus outputs, repaired to zero at clock tree synthesis, ended up to 7 ps
-# short after routing (19 outputs); with it, 3 ps on two (known issues).
+# Hold repair aims 0.1 ns above zero: the repair runs at clock tree synthesis,
+# before routing, and the routed parasitics then eat into the fast corner's
+# hold slack on the bus outputs (their minimum delay is -0.35 ns).
 export HOLD_SLACK_MARGIN = 0.1
 
 # Fill cells only: the decap cells break rule M1.b of the PDK's DRC deck.

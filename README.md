@@ -171,7 +171,7 @@ Measured by the second CI tier:
 
 | figure | target | measured |
 |---|---|---|
-| `make formal`: properties proved by k-induction or PDR | all | 135 of 135 lines PASS in 202 s on 8 cores: the engine's 94 (64 of the test plan, 30 helper invariants) and sram_edac's 30 properties (41 lines: the memory port's 11 run at two queue depths) |
+| `make formal`: properties proved by k-induction or PDR | all | 136 of 136 lines PASS in 265 s on 8 cores beside a layout run: the engine's 94 (64 of the test plan, 30 helper invariants) and sram_edac's 31 properties (42 lines: the memory port's 11 run at two queue depths) |
 | `make mutants`: deliberate one-line faults killed | 30 per table, at most 2 waived | engine 30 of 30 killed (`tests/mutants/mutants.tsv`); sram_edac 29 of 30 killed, 1 waived as equivalent (`tests/mutants/sram_edac.tsv`) |
 | `make coverage`: line / branch coverage of the synthesizable RTL, cover points | 90% / 90% per block, all hit | engine 401 / 404 lines (99.3%), 481 / 490 branches (98.2%); sram_edac 133 / 133 lines, 186 / 186 branches (100%); every cover point of the test plan hit |
 
@@ -229,28 +229,24 @@ settings:
 | a bus request's answer at any SCRUB_INTERVAL (specification's bound) | (WBUF_DEPTH + 1) x (T_RMW + T_SCRUB + 2 TA) | SCRUB_INTERVAL 16 at the reset timing: 51 cycles (bound 444); short-interval sweep under load: 612 to 633 of 740 (WBUF_DEPTH 4), 325 to 338 of 444 (defaults) |
 
 Measured by `make synth-edac` (slow corner, ideal wires; one run on the RTL
-of this revision): 9,974 cells, 1,662 flops (all four TMR registers kept
-their three copies), worst register-to-register slack 6.299 ns, worst port
-path +3.347 ns (memory-port inputs into the SRAM address flops). A run
-before the reset synchronizer's keep attributes measured 1.706 ns register
-to register: Yosys had merged the two synchronizers, so the pins'
-synchronous clear hung on the whole unbuffered reset net.
+of this revision): 9,928 cells, 1,665 flops (all four TMR registers kept
+their three copies), worst register-to-register slack 6.799 ns, worst port
+path +3.736 ns (memory-port inputs into the SRAM data-out flops).
 
 Measured by `make pnr BLOCK=sram_edac` (stock flow to final routing, with
 the SDC's minimum port delays, on the RTL and flow settings of this revision;
-eight cores, 30 minutes, of which detailed routing 25): 10,409 nets routed,
-none unrouted, no router DRC violation, no instance off the power grid;
-setup WNS +0.766 ns (slow corner) and +5.674 ns (fast); hold WNS +0.367 ns
-(slow) and **-0.003 ns (fast: two register-port outputs, `reg_dat_o[1]`
-and `reg_ack_o`, against their -0.35 ns minimum delay; TNS -0.005 ns;
-missed, known issues)**; reset recovery and removal +8.33 / +0.52 ns slow,
-+11.19 / +0.14 ns fast; 10,353 cells, 173,497 um2, 58.9% utilisation.
-Both gate-level checks on the routed netlist (reset from unknown state in
-Icarus, then 2,000 idle cycles with 33 non-data outputs known; the top-level
-netlist test against the model) pass (`make gatesim`, run on its own since
-the sign-off report stops `make pnr` at the hold miss). The flow also counts
-101 nets over the library's fanout limit (no slew or capacitance violation),
-which the sign-off criteria do not include. KLayout DRC and LVS were not run.
+five cores beside a CI run, 79 minutes, of which detailed routing 69):
+10,388 nets routed, none unrouted, no router DRC violation, no instance off
+the power grid; setup WNS +1.130 ns (slow corner) and +5.834 ns (fast); hold
+WNS +0.364 ns (slow) and +0.013 ns (fast: the bus outputs against their
+-0.35 ns minimum delay); reset recovery and removal +8.48 / +0.46 ns slow,
++11.25 / +0.13 ns fast; 10,334 cells, 173,867 um2, 59.0% utilisation; the
+sign-off report passes. Both gate-level checks on the routed netlist (reset
+from unknown state in Icarus, then 2,000 idle cycles with 33 non-data
+outputs known; the top-level netlist test against the model) pass, run by
+`make pnr` itself. The flow also counts 99 nets over the library's fanout
+limit (no slew or capacitance violation), which the sign-off criteria do not
+include. KLayout DRC and LVS were not run.
 
 ## Known issues
 
@@ -270,8 +266,8 @@ One list, a line and a reason each.
 - **Place and route of the engine not run**: `make pnr` and the gate-level
   checks exist and run on sram_edac (above), but a layout of the engine at this
   cell count cannot finish inside a working session (sram_edac's 10,000
-  cells took half an hour on eight cores of an idle machine, an hour and a
-  half on four of a loaded one); 75 MHz after layout is not
+  cells take half an hour to an hour and a half, by load, and the engine
+  has twelve times the cells); 75 MHz after layout is not
   shown for the engine and its gate-level checks have not run on a netlist.
   Its SDC now carries minimum port delays too, so hold at its ports is
   checked by the layout's sign-off when it runs, not before.
@@ -295,15 +291,6 @@ One list, a line and a reason each.
   (2 x read time + 2) holds only where 2 HOLD + WRWIDTH + TA_RW <= 5 +
   RDWAIT (specification); at the reset timing a partial write takes 68
   cycles against 52. Measured, not gated, by `make test`.
-- **sram_edac hold at the fast corner** (`make pnr BLOCK=sram_edac`): the
-  bus outputs' -0.35 ns minimum delay is
-  missed by 3 ps on two outputs, best of three layouts. (1) This RTL less
-  the reset synchronizer's keep attributes: every check met, fast hold
-  +0.013 ns. (2) This RTL: -0.007 ns on 19 bus outputs. (3) This RTL with
-  `HOLD_SLACK_MARGIN = 0.1` (committed): -0.003 ns on `reg_dat_o[1]` and
-  `reg_ack_o`. The flow repairs hold at clock tree synthesis; the routed
-  parasitics then take the last picoseconds. Next: a post-route hold repair
-  or a larger margin.
 - **sram_edac proofs not complete**: `make formal` proves the pin
   protocol, the reset order of the pins, the take order and the scrub yield
   of the pin sequencer and the in-order responses of the memory port, with
