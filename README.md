@@ -276,10 +276,11 @@ One list, a line and a reason each.
   "one chip select at a time" check fires falsely; the gate-level test makes
   that check itself on the pins (the Verilator tests use the model's own).
 - **CI time over its aim**: `.ci/run` on a clean clone, eight cores, beside
-  one layout run: lint and `make test` 15 minutes, elab 1, `make coverage`
-  12.5, `make formal` 3.5, `make mutants` (60 faults, four at a time) 11:
-  about 44 minutes against the half-hour aim (limit 180 minutes). A machine
-  with fewer cores takes longer in proportion; that was not measured.
+  a layout run on five of them: lint, `make test` and elab 26 minutes,
+  `make coverage` 14.3, `make formal` 4.4, `make mutants` (60 faults, four
+  at a time) 9.5: about 54 minutes against the half-hour aim (limit 180
+  minutes). A machine with fewer cores takes longer in proportion; that was
+  not measured.
 - **sram_edac back-to-back reads at WBUF_DEPTH = 1**: with a one-entry
   request queue the next read is accepted only when the previous one is
   answered, so reads in one bank run one per max(T_RD, 3 + SETUP + RDWAIT)
